@@ -1,0 +1,868 @@
+Fairlead-TOE interface specification
+====================================
+
+Fairlead-TOE terminates TCP for up to 4,096 connections between the Ethernet MAC client interface and the
+host's AXI port. The host sets a connection up in software, hands it to the engine with an install command,
+and takes it back with retrieve or abort. Between those commands the engine receives, acknowledges, places
+and transmits every byte of the connection. Frames that belong to no installed connection are handed to the
+host on the pass-through ring with their checksum status.
+
+Everything runs on one clock, ``clk_i``, at 533 MHz, with one active-low asynchronous reset, ``rst_ni``.
+The build is chosen by the configuration struct ``flt_pkg::cfg_t``. Two builds are shipped:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - top module
+     - MAC ports
+     - stream width per port
+   * - 100G
+     - ``flt_toe_100g``
+     - 1
+     - 256 bits
+   * - 4 x 25G
+     - ``flt_toe_4x25g``
+     - 4
+     - 64 bits
+
+All multi-byte fields in host memory are little-endian unless a field is said to be in network order.
+Sequence numbers are compared modulo 2^32.
+
+Ports
+-----
+
+In the tables, N is the number of MAC ports and W the stream width in bytes of one port (N = 1, W = 32 in
+the 100G build, N = 4, W = 8 in the 4 x 25G build). Per-port signals are packed arrays indexed by port.
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - 533 MHz clock for the whole block
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low, deasserted inside through a two-flop synchronizer
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, high while ``IRQ_STATUS & IRQ_MASK`` is nonzero
+
+MAC receive (AXI4-Stream subordinate)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - description
+   * - ``s_rx_tdata``
+     - in
+     - N x 8W
+     - frame bytes, byte 0 of the frame in bits [7:0] of the first beat
+   * - ``s_rx_tkeep``
+     - in
+     - N x W
+     - byte enables, contiguous from bit 0, all ones except on the last beat
+   * - ``s_rx_tlast``
+     - in
+     - N
+     - last beat of the frame
+   * - ``s_rx_tuser``
+     - in
+     - N
+     - MAC bad-frame flag, sampled with ``tlast``
+   * - ``s_rx_tvalid``
+     - in
+     - N
+     - beat valid
+   * - ``s_rx_tready``
+     - out
+     - N
+     - low during reset and while ``CTRL.ENABLE`` is clear, then high on every cycle
+
+Frames include the FCS. The engine never backpressures the MAC once enabled. A frame that would not fit
+in its port's 16 KiB input FIFO is dropped whole and counted in ``RX_DROP_FIFO``. A frame longer than
+9,216 bytes is dropped and counted in ``RX_DROP_OVERSIZE``. A frame whose first beat arrives while
+``s_rx_tready`` is low is lost in the MAC, not in the engine.
+
+MAC transmit (AXI4-Stream manager)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - description
+   * - ``m_tx_tdata``
+     - out
+     - N x 8W
+     - frame bytes, same byte order as receive
+   * - ``m_tx_tkeep``
+     - out
+     - N x W
+     - byte enables, contiguous, all ones except on the last beat
+   * - ``m_tx_tlast``
+     - out
+     - N
+     - last beat of the frame
+   * - ``m_tx_tuser``
+     - out
+     - N
+     - always 0
+   * - ``m_tx_tvalid``
+     - out
+     - N
+     - beat valid; once a frame has started, valid stays high until its last beat
+   * - ``m_tx_tready``
+     - in
+     - N
+     - backpressure from the MAC
+
+Every transmitted frame is padded to 60 bytes and carries its FCS. The engine sends whole frames in the
+order ACK, retransmission, new data, pass-through.
+
+Host memory (AXI4 manager)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The manager uses 64-bit addresses and a 256-bit data bus. Every burst is INCR with size 32 bytes
+(``AxSIZE`` = 5), at most 16 beats (512 bytes), and never crosses a 4 KiB boundary. ``AxCACHE`` is 4'b0011
+and ``AxPROT`` is 3'b000. The engine has up to 32 reads outstanding. Write strobes mark the bytes written
+inside each beat. IDs are 6 bits wide and are assigned by the engine. The memory must keep AXI4's order
+rules for each ID, which placement relies on for its confirmed pointer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - signals
+   * - write address
+     - ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``,
+       ``m_axi_awcache``, ``m_axi_awprot``, ``m_axi_awvalid``, ``m_axi_awready``
+   * - write data
+     - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_wvalid``, ``m_axi_wready``
+   * - write response
+     - ``m_axi_bid``, ``m_axi_bresp``, ``m_axi_bvalid``, ``m_axi_bready``
+   * - read address
+     - ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``,
+       ``m_axi_arcache``, ``m_axi_arprot``, ``m_axi_arvalid``, ``m_axi_arready``
+   * - read data
+     - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``, ``m_axi_rvalid``, ``m_axi_rready``
+
+SLVERR and DECERR are handled as described in `Errors and containment`_. EXOKAY is treated as OKAY.
+
+Registers (APB4 completer)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - description
+   * - ``paddr``
+     - in
+     - 16
+     - byte address, bits [1:0] ignored
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pprot``
+     - in
+     - 3
+     - ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - write data
+   * - ``pstrb``
+     - in
+     - 4
+     - write strobes; a write with any strobe clear is ignored and answered with ``pslverr``
+   * - ``pready``
+     - out
+     - 1
+     - low while the internal reset is asserted, so an access in that time waits
+   * - ``prdata``
+     - out
+     - 32
+     - read data
+   * - ``pslverr``
+     - out
+     - 1
+     - unmapped address, partial write, or a write to a read-only register
+
+Reset and enable
+----------------
+
+``rst_ni`` resets the whole block, which has one clock domain. The internal reset is released two
+``clk_i`` cycles after ``rst_ni`` rises. A reset in mid-traffic abandons every frame, command and AXI
+transaction in flight. The host must not rely on any of them, and the AXI interconnect must be reset with
+the engine. Connection state, contexts and buffer contents are undefined after a reset, and all
+connections are gone.
+
+While the internal reset is asserted:
+
+- ``s_rx_tready`` is low, ``m_tx_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid`` and
+  ``irq_o`` are low, ``m_axi_bready`` and ``m_axi_rready`` are low;
+- ``pready`` is low, so an APB access started in the first cycle after ``rst_ni`` rises completes two
+  cycles later with its normal result.
+
+After reset every register holds its reset value and ``CTRL.ENABLE`` is clear. Software then writes the
+pool sizes, the ring bases and sizes and the other configuration, and sets ``CTRL.ENABLE``. The engine
+initializes its tables (lookup valid bits, free lists) and sets ``STATUS.INIT_DONE``. Only then does
+``s_rx_tready`` rise, and only then are command doorbells acted on. A doorbell written before
+``INIT_DONE`` is held and acted on afterwards. The first cycle after ``INIT_DONE`` accepts a MAC beat.
+Clearing ``CTRL.ENABLE`` is not supported other than by reset.
+
+Register map
+------------
+
+All registers are 32 bits. Reserved bits read as zero and must be written as zero. Configuration marked
+"before enable" is ignored once ``CTRL.ENABLE`` has been set and keeps its value until reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - offset
+     - name
+     - access
+     - reset
+     - description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x464C5401
+     - block identifier and version
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [3:0] MAC ports, [15:8] log2 connections, [23:16] log2 segment-buffer rows
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ENABLE
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] INIT_DONE, [1] CFG_ERROR (pool sizes exceed the buffer; the engine stays disabled),
+       [2] CMD_IDLE
+   * - 0x010
+     - ``POOL_COUNT0``
+     - RW
+     - 1024
+     - 256-byte buffers, before enable
+   * - 0x014
+     - ``POOL_COUNT1``
+     - RW
+     - 160
+     - 2-KiB buffers, before enable
+   * - 0x018
+     - ``POOL_COUNT2``
+     - RW
+     - 49
+     - 9-KiB buffers, before enable
+   * - 0x01C
+     - ``ADMIT``
+     - RW
+     - 0
+     - [2:0] log2 of the admission factor c as a signed value, -2 to 3 (c = 1/4 to 8)
+   * - 0x020
+     - ``TICK_CYCLES``
+     - RW
+     - 533
+     - clock cycles per timer tick (1 us at 533 MHz), before enable
+   * - 0x024
+     - ``FRAG_TIMEOUT``
+     - RW
+     - 30000
+     - [15:0] reassembly timeout in ticks
+   * - 0x028
+     - ``IRQ_MOD_COUNT``
+     - RW
+     - 1
+     - [15:0] receive completions per interrupt
+   * - 0x02C
+     - ``IRQ_MOD_TIME``
+     - RW
+     - 0
+     - [15:0] ticks after the first unsignalled completion before the interrupt is raised anyway; 0 disables
+   * - 0x030
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] CMD_DONE, [1] RX_COMPLETION, [2] EXCEPTION, [3] PASS_RX, [4] PASS_TX, [5] ERROR (``ERR_CAUSE``
+       nonzero, cleared through ``ERR_CAUSE``)
+   * - 0x034
+     - ``IRQ_MASK``
+     - RW
+     - 0
+     - 1 enables the matching ``IRQ_STATUS`` bit onto ``irq_o``
+   * - 0x038
+     - ``ERR_CAUSE``
+     - W1C
+     - 0
+     - [0] STATE_ECC (a connection was quarantined), [1] BUFFER_ECC (uncorrectable buffer error),
+       [2] FREE_LIST (a free list was truncated), [3] EXC_AXI, [4] PASS_RX_AXI, [5] PASS_TX_AXI,
+       [6] COMPLETION_AXI, [7] CMD_AXI
+   * - 0x03C
+     - ``TS_DIV``
+     - RW
+     - 1000
+     - ticks per TCP timestamp unit (1 ms), before enable
+   * - 0x040
+     - ``CMD_BASE_LO``, 0x044 ``CMD_BASE_HI``
+     - RW
+     - 0
+     - command ring base, 32-byte entries, aligned to the ring size, before enable
+   * - 0x048
+     - ``CMD_SIZE``
+     - RW
+     - 0
+     - [4:0] log2 entries (1 to 16), before enable
+   * - 0x04C
+     - ``CMD_PROD``
+     - RW
+     - 0
+     - doorbell: entries posted by the host (free-running 32-bit count)
+   * - 0x050
+     - ``CMD_CONS``
+     - RO
+     - 0
+     - entries fetched by the engine
+   * - 0x060
+     - ``CC_BASE_LO``, 0x064 ``CC_BASE_HI``, 0x068 ``CC_SIZE``
+     - RW
+     - 0
+     - command completion ring, 16-byte entries
+   * - 0x06C
+     - ``CC_PROD``
+     - RO
+     - 0
+     - completions written by the engine
+   * - 0x070
+     - ``CC_CONS``
+     - RW
+     - 0
+     - completions consumed by the host
+   * - 0x080
+     - ``RC_BASE_LO``, 0x084 ``RC_BASE_HI``, 0x088 ``RC_SIZE``
+     - RW
+     - 0
+     - receive completion ring, 32-byte entries
+   * - 0x08C
+     - ``RC_PROD``
+     - RO
+     - 0
+     - receive completions written
+   * - 0x090
+     - ``RC_CONS``
+     - RW
+     - 0
+     - receive completions consumed
+   * - 0x0A0
+     - ``EX_BASE_LO``, 0x0A4 ``EX_BASE_HI``, 0x0A8 ``EX_SIZE``
+     - RW
+     - 0
+     - exception ring, 128-byte entries
+   * - 0x0AC
+     - ``EX_PROD``
+     - RW
+     - 0
+     - doorbell: entries with an empty buffer posted by the host
+   * - 0x0B0
+     - ``EX_CONS``
+     - RO
+     - 0
+     - entries filled by the engine
+   * - 0x0C0
+     - ``PR_BASE_LO``, 0x0C4 ``PR_BASE_HI``, 0x0C8 ``PR_SIZE``
+     - RW
+     - 0
+     - pass-through receive ring, 32-byte entries
+   * - 0x0CC
+     - ``PR_PROD``
+     - RW
+     - 0
+     - doorbell: entries with an empty buffer posted by the host
+   * - 0x0D0
+     - ``PR_CONS``
+     - RO
+     - 0
+     - entries filled by the engine
+   * - 0x0E0
+     - ``PT_BASE_LO``, 0x0E4 ``PT_BASE_HI``, 0x0E8 ``PT_SIZE``
+     - RW
+     - 0
+     - pass-through transmit ring, 16-byte entries
+   * - 0x0EC
+     - ``PT_PROD``
+     - RW
+     - 0
+     - doorbell: frames posted by the host
+   * - 0x0F0
+     - ``PT_CONS``
+     - RO
+     - 0
+     - frames sent (their buffers may be reused)
+   * - 0x100 to 0x17C
+     - counters
+     - RO
+     - 0
+     - global counters, see below
+   * - 0x180
+     - ``CONN_CTR_SEL``
+     - RW
+     - 0
+     - [11:0] connection, [19:16] counter index
+   * - 0x184
+     - ``CONN_CTR_DATA``
+     - RO
+     - 0
+     - the selected per-connection counter, two cycles after ``CONN_CTR_SEL`` is written
+   * - 0x188
+     - ``QUAR_COUNT``
+     - RO
+     - 0
+     - connections now quarantined
+   * - 0x1000 to 0x11FC
+     - ``QUARANTINE[128]``
+     - RO
+     - 0
+     - quarantine bitmap, bit c % 32 of word c / 32 for connection c
+   * - 0x4000 to 0x7FFC
+     - ``SEND_TAIL[4096]``
+     - WO
+     - 0
+     - send doorbell of connection (offset - 0x4000) / 4: the sequence number after the last byte posted
+   * - 0x8000 to 0xBFFC
+     - ``RX_CREDIT[4096]``
+     - WO
+     - 0
+     - receive credit of connection (offset - 0x8000) / 4: the sequence number up to which the host has
+       consumed the receive ring
+
+Reads of the doorbell windows return zero. Counters are 32 bits, wrap, and are not cleared by reads.
+
+.. list-table:: Global counters
+   :header-rows: 1
+
+   * - offset
+     - counter
+   * - 0x100
+     - ``RX_FRAMES``: frames accepted from the MAC
+   * - 0x104
+     - ``RX_DROP_FIFO``: frames dropped whole at an input FIFO
+   * - 0x108
+     - ``RX_DROP_OVERSIZE``: frames longer than 9,216 bytes
+   * - 0x10C
+     - ``RX_DROP_NOBUF``: frames that found no buffer in their pool
+   * - 0x110
+     - ``RX_DROP_OVERRUN``: frames longer than their buffer
+   * - 0x114
+     - ``RX_BAD_FCS``
+   * - 0x118
+     - ``RX_BAD_IP_CSUM``
+   * - 0x11C
+     - ``RX_BAD_L4_CSUM``
+   * - 0x120
+     - ``RX_BAD_LENGTH``: truncated, runt, or IP length beyond the frame
+   * - 0x124
+     - ``RX_MAC_ERROR``
+   * - 0x128
+     - ``LOOKUP_MISS``: TCP frames with no installed connection
+   * - 0x12C
+     - ``PASS_DROP``: pass-through frames dropped while the ring was full
+   * - 0x130
+     - ``EXC_DROP``: frames dropped for lack of an exception credit
+   * - 0x134
+     - ``STALE_GEN``: work dropped for a stale generation
+   * - 0x138
+     - ``QUAR_DROP``: events dropped for a quarantined connection
+   * - 0x13C
+     - ``ECC_CORRECTED``: single-bit errors corrected in any RAM
+   * - 0x140
+     - ``ECC_UNCORRECTABLE``: double-bit errors in any RAM
+   * - 0x144
+     - ``DOUBLE_FREE``: frees refused by the owner check
+   * - 0x148
+     - ``FRAG_DROP``: datagrams dropped (overlap, ninth hole, no context)
+   * - 0x14C
+     - ``FRAG_TIMEOUT``: datagrams timed out
+   * - 0x150
+     - ``OOO_DROP``: segments that needed a fifth island or were refused admission
+   * - 0x154
+     - ``STEALS``
+   * - 0x158
+     - ``AUDIT_RETURNED``: buffers returned by the audit
+   * - 0x15C
+     - ``TX_FRAMES``
+   * - 0x160
+     - ``TX_ACKS``: pure ACKs sent
+   * - 0x164
+     - ``TX_RETRANSMITS``
+   * - 0x168
+     - ``INSTALL_FAIL``: installs refused by the lookup table
+
+Per-connection counters, by ``CONN_CTR_SEL`` index: 0 segments received, 1 payload bytes received,
+2 segments dropped, 3 segments sent, 4 retransmissions, 5 duplicate ACKs received, 6 placement errors,
+7 out-of-order segments held. They are cleared by install.
+
+Host memory structures
+----------------------
+
+Every ring has a power-of-two number of entries, a base aligned to its size, and free-running 32-bit
+producer and consumer counts. Entry i sits at ``base + (i mod entries) * entry size``. The ring is full
+when producer minus consumer equals the number of entries. A record the engine writes carries a phase bit
+in its last byte, which is 1 on the first pass through the ring and flips on each wrap, so that the host
+may poll memory instead of the producer register. The engine advances a producer register only after the
+write response of the record was OKAY.
+
+Command ring
+~~~~~~~~~~~~
+
+The host writes 32-byte commands and then ``CMD_PROD``. The engine fetches and executes them one at a time,
+in ring order, and writes one command completion for each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0
+     - opcode: 1 INSTALL, 2 MODIFY, 3 RETRIEVE, 4 ABORT
+   * - 1
+     - reserved
+   * - 2 to 3
+     - connection number, [11:0]
+   * - 4 to 7
+     - tag, returned in the completion
+   * - 8 to 15
+     - address of the connection block, 64-byte aligned
+   * - 16 to 19
+     - modify mask (MODIFY only): [0] RESUME, [1] DIGEST ranges, [2] window and MSS fields
+   * - 20 to 31
+     - reserved
+
+INSTALL reads the connection block and installs the connection. MODIFY reads the block and changes the
+fields its mask selects. RESUME restarts a connection paused by a placement error, from the receive state
+the error left. RETRIEVE removes the connection and writes its state back into the block. ABORT removes the
+connection and frees its buffers without writing the block.
+
+Connection block
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 15
+     - remote IP address (network order; IPv4 in bytes 0 to 3, the rest zero)
+   * - 16 to 31
+     - local IP address (network order)
+   * - 32 to 33, 34 to 35
+     - remote TCP port, local TCP port
+   * - 36
+     - MAC port number
+   * - 37
+     - flags: [0] IPv6, [1] timestamps on, [2] SACK permitted, [4:3] VLAN tag count
+   * - 38 to 39
+     - outer VLAN TCI (its VID is part of the lookup key)
+   * - 40 to 45, 46 to 51
+     - peer MAC address, local MAC address (network order)
+   * - 52 to 53, 54 to 55, 56 to 57
+     - outer TPID, inner TPID, inner VLAN TCI
+   * - 58, 59
+     - IPv4 TTL or IPv6 hop limit, IPv4 TOS or IPv6 traffic class
+   * - 60 to 63
+     - IPv6 flow label
+   * - 64 to 67, 68 to 71
+     - IRS, ISS (initial receive and send sequence numbers)
+   * - 72 to 75
+     - rcv_nxt
+   * - 76 to 79, 80 to 83
+     - snd_una, snd_nxt
+   * - 84 to 87
+     - peer window in bytes, already scaled
+   * - 88, 89
+     - send window scale (peer's), receive window scale (ours)
+   * - 90 to 91
+     - MSS for sending
+   * - 92 to 95, 96 to 99
+     - TS.Recent, local timestamp offset
+   * - 100 to 103, 104 to 107
+     - cwnd, ssthresh in bytes
+   * - 112 to 119, 120
+     - receive ring base (aligned to its size), log2 receive ring bytes (12 to 30)
+   * - 128 to 135, 136
+     - send ring base (aligned to its size), log2 send ring bytes (12 to 30)
+   * - 140 to 143
+     - send tail: sequence number after the last byte posted
+   * - 144 to 147
+     - receive credit: sequence number up to which the host has consumed the receive ring
+   * - 160 to 167, 168 to 175
+     - digest range 0 start and end sequence, digest range 1 start and end sequence
+   * - 176
+     - digest flags: [0] range 0 valid, [1] range 1 valid
+   * - 192 to 195
+     - state flags written by RETRIEVE: [0] FIN received, [1] RST received, [2] paused by an error,
+       [3] quarantined
+   * - 196 to 199
+     - confirmed receive sequence written by RETRIEVE
+
+Byte rings
+~~~~~~~~~~
+
+Each connection has one receive ring and one send ring in host memory, each a power of two bytes. Stream
+byte s of the receive direction is placed at offset (s - IRS - 1) mod size, and byte s of the send
+direction is read from offset (s - ISS - 1) mod size. The engine writes only receive-ring bytes between
+the host's credit and the credit plus the ring size, and advertises that free space as its window, scaled.
+The host writes send data and then the connection's ``SEND_TAIL``. Send-ring bytes below snd_una, reported
+in receive completions, may be reused.
+
+Command completion
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0
+     - opcode
+   * - 1
+     - status: 0 OK, 1 BAD_CONN (number out of range, in use on install, or not installed), 2 TABLE_FULL,
+       3 DUPLICATE (tuple already installed), 4 AXI_ERROR (block read or write failed), 5 BAD_OPCODE
+   * - 2 to 3
+     - connection number
+   * - 4 to 7
+     - tag
+   * - 8
+     - connection generation after the command
+   * - 15
+     - [7] phase
+
+Receive completion
+~~~~~~~~~~~~~~~~~~
+
+A receive completion reports that the connection's confirmed pointer has advanced, that snd_una has
+advanced, that a digest range has finished, or that placement stopped on an error. Every byte below the
+confirmed sequence is in the ring exactly as the peer sent it, and no byte of a frame that failed a check is
+below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 1
+     - connection number
+   * - 2
+     - generation
+   * - 3
+     - flags: [0] ERROR (placement paused by an AXI error), [1] DIGEST0 done, [2] DIGEST1 done,
+       [3] DIGEST_LATE (a range started below data already placed)
+   * - 4 to 7
+     - confirmed receive sequence
+   * - 8 to 11
+     - snd_una
+   * - 12 to 15, 16 to 19
+     - digest 0 (CRC-32C), end sequence of range 0
+   * - 20 to 23, 24 to 27
+     - digest 1, end sequence of range 1
+   * - 31
+     - [7] phase
+
+Exception ring
+~~~~~~~~~~~~~~
+
+The host posts entries with an empty buffer of at least 9,216 bytes and advances ``EX_PROD``. The engine
+fills them in order, each with one frame and a snapshot of the connection state, and advances ``EX_CONS``.
+The number of posted, unfilled entries is the exception credit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 7
+     - buffer address (host)
+   * - 8 to 11
+     - buffer length (host)
+   * - 16
+     - reason: 1 RST, 2 FIN, 3 SYN, 4 URG, 5 UNCLASSIFIED, 6 QUARANTINE (no frame)
+   * - 17
+     - MAC port
+   * - 18 to 19
+     - connection number
+   * - 20
+     - generation
+   * - 21
+     - check status, as in the pass-through entry
+   * - 22 to 23
+     - frame length in bytes, FCS excluded
+   * - 64 to 127
+     - 512-bit connection state, lane 0 first
+   * - 127
+     - [7] phase (in the state's unused top bit)
+
+Pass-through receive ring
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Frames that are not for an installed connection and pass the FCS check are written to the pass-through
+receive ring with their check status. Entries have the same posting rule as the exception ring. While no
+entry is posted, such frames are dropped and counted in ``PASS_DROP``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 7
+     - buffer address (host)
+   * - 8 to 11
+     - buffer length (host)
+   * - 16 to 17
+     - frame length in bytes, FCS excluded
+   * - 18
+     - MAC port
+   * - 19
+     - frame class: 0 TCP, 1 UDP, 2 IPv4 fragment, 3 other IP, 4 non-IP
+   * - 20
+     - check status: [0] IP header checksum good, [1] L4 checksum good, [2] length good
+   * - 31
+     - [7] phase
+
+Pass-through transmit ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 7
+     - frame address
+   * - 8 to 9
+     - frame length in bytes without FCS (14 to 9,214)
+   * - 10
+     - MAC port
+   * - 11 to 15
+     - reserved
+
+The engine reads each frame, appends the FCS, sends it with pass-through priority, and then advances
+``PT_CONS``.
+
+Receive processing
+------------------
+
+A received frame is dropped and counted, never placed and never passed through, when its FCS is bad, the
+MAC flagged it, it is truncated inside its headers, it is shorter than 64 bytes, or its IP length
+overruns the frame. A TCP frame whose tuple (MAC port, outer VLAN ID, IP version, addresses, ports) matches
+an installed connection is processed by the engine. An offloaded segment that fails its IP or TCP checksum
+is dropped and counted. Every other frame goes to the pass-through ring with its check status. IPv4
+fragments are reassembled first and the datagram is then handled as above.
+
+In-order data is placed into the receive ring. Out-of-order data is held in up to four islands per
+connection and placed when the hole before it fills. The engine acknowledges every second full-sized
+segment, immediately on PSH, and after host credits that open the window. No ACK, pure or piggybacked,
+covers a byte that is not yet confirmed in host memory. RST, FIN, SYN on an established connection, URG
+and segments the slow path cannot classify go to the exception ring, and the connection then stops
+accepting data until the host retrieves or aborts it.
+
+Errors and containment
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - scope
+     - what the host sees
+   * - bad FCS, checksum, length, truncation, MAC error
+     - frame
+     - frame dropped, counter incremented, nothing placed below the confirmed pointer
+   * - overlapping fragment, ninth hole, timeout
+     - datagram
+     - all its fragments released, ``FRAG_DROP`` or ``FRAG_TIMEOUT``
+   * - double-bit error in connection state
+     - connection
+     - quarantine bit set, ``ERR_CAUSE.STATE_ECC``, an exception entry with reason QUARANTINE when a credit is
+       available, later events dropped and counted in ``QUAR_DROP`` until ABORT
+   * - double-bit error in frame data
+     - segment
+     - the segment is received again from the peer as if it had failed a checksum
+   * - SLVERR or DECERR on a receive-ring write
+     - connection
+     - the connection pauses, a receive completion with ERROR is written, the confirmed pointer stays at
+       the last byte whose write succeeded, other connections continue; MODIFY with RESUME restarts it
+   * - SLVERR or DECERR on a send-ring read
+     - connection
+     - transmission of that connection pauses and an error completion is written
+   * - SLVERR or DECERR on an exception, pass-through, completion or command write or read
+     - queue
+     - that queue stops, ``ERR_CAUSE`` names it, ``irq_o`` rises if ERROR is unmasked; recovery is by reset
+   * - pool empty
+     - frame
+     - the reserve and stealing keep in-order data flowing; other segments are dropped and counted
+
+An ABORT frees every buffer the connection holds within two cycles per buffer. A background audit returns
+any buffer whose owner no longer exists.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a ``SEND_TAIL`` doorbell and a command on the same connection
+     - The doorbell takes effect in the order the two APB writes complete relative to the command's
+       execution. A doorbell for a connection that is not installed is dropped and counted in
+       ``STALE_GEN``. A tail written before INSTALL is overridden by the block's send tail.
+   * - two ``SEND_TAIL`` or two ``RX_CREDIT`` writes to one connection
+     - The later write wins. Values are sequence numbers, so a lost intermediate write loses nothing.
+       A value behind the current one (modulo 2^32) is ignored.
+   * - ABORT or RETRIEVE and a frame of that connection in flight
+     - The lookup entry is removed first. A frame looked up before that completes under the old
+       generation or is dropped as stale. Nothing of the old generation is placed after the command's
+       completion is written.
+   * - INSTALL of a tuple and a frame of that tuple in flight
+     - A frame whose lookup started before the command completed may go to the pass-through ring.
+       Every frame that arrives after the completion is written is processed by the engine.
+   * - two placements to one receive ring
+     - They are written in commit order. The confirmed pointer advances in sequence order only.
+   * - a placement write and an ABORT of the same connection
+     - Writes already issued complete. No completion is written for them after the abort's completion.
+   * - a command and the host's write of the next command entry
+     - The engine reads an entry only after ``CMD_PROD`` covers it. Entries must be complete before the
+       doorbell is written.
+   * - ``RX_CREDIT`` and a placement beyond the old credit
+     - The engine never writes past credit plus ring size as it was when the segment's placement was
+       decided, so a credit write can only widen the window.
+   * - two MAC ports delivering frames of one connection (4 x 25G)
+     - The port is part of the tuple, so the frames belong to different connections.
+   * - counter read and counter increment in one cycle
+     - The read returns the value before the increment.

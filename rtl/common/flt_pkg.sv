@@ -1,0 +1,654 @@
+// Build configuration and the types shared between units.
+package flt_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned num_ports;        // MAC ports feeding the pipeline
+    int unsigned port_bytes;       // stream width of one port
+    int unsigned conn_count;       // connections, state and context depth
+    int unsigned seg_rows;         // 64-byte rows in the segment buffer
+    int unsigned buf_count;        // buffer descriptors
+    int unsigned pool0_bufs;       // 256-byte buffers after reset
+    int unsigned pool1_bufs;       // 2-KiB buffers after reset
+    int unsigned pool2_bufs;       // 9-KiB buffers after reset
+    int unsigned pool_reserve;     // buffers held back per pool for stealing
+    int unsigned port_fifo_bytes;  // input FIFO per port
+    int unsigned lookup_buckets;   // buckets per cuckoo way
+    int unsigned lookup_slots;     // slots per bucket
+    int unsigned lookup_stash;     // stash entries
+    int unsigned lookup_cache;     // recent-connection cache entries
+    int unsigned lookup_moves;     // move limit of one insert
+    int unsigned frag_contexts;    // IPv4 reassembly contexts
+    int unsigned frag_holes;       // hole-list entries per context
+    int unsigned islands;          // out-of-order islands per connection
+    int unsigned tx_buf_bytes;     // transmit buffer
+    int unsigned max_reads;        // outstanding AXI reads
+    int unsigned axi_id_bits;      // AXI ID width
+  } cfg_t;
+
+  localparam cfg_t CFG_100G = '{
+    num_ports:       1,
+    port_bytes:      32,
+    conn_count:      4096,
+    seg_rows:        16384,
+    buf_count:       4096,
+    pool0_bufs:      1024,
+    pool1_bufs:      160,
+    pool2_bufs:      49,
+    pool_reserve:    16,
+    port_fifo_bytes: 16384,
+    lookup_buckets:  2048,
+    lookup_slots:    2,
+    lookup_stash:    4,
+    lookup_cache:    16,
+    lookup_moves:    32,
+    frag_contexts:   64,
+    frag_holes:      8,
+    islands:         4,
+    tx_buf_bytes:    32768,
+    max_reads:       32,
+    axi_id_bits:     6
+  };
+
+  localparam cfg_t CFG_4X25G = '{
+    num_ports:       4,
+    port_bytes:      8,
+    conn_count:      4096,
+    seg_rows:        16384,
+    buf_count:       4096,
+    pool0_bufs:      1024,
+    pool1_bufs:      160,
+    pool2_bufs:      49,
+    pool_reserve:    16,
+    port_fifo_bytes: 16384,
+    lookup_buckets:  2048,
+    lookup_slots:    2,
+    lookup_stash:    4,
+    lookup_cache:    16,
+    lookup_moves:    32,
+    frag_contexts:   64,
+    frag_holes:      8,
+    islands:         4,
+    tx_buf_bytes:    32768,
+    max_reads:       32,
+    axi_id_bits:     6
+  };
+
+  // Buffer and state memories at 1/16 size, for layout
+  localparam cfg_t CFG_100G_SMALL = '{
+    num_ports:       1,
+    port_bytes:      32,
+    conn_count:      256,
+    seg_rows:        1024,
+    buf_count:       256,
+    pool0_bufs:      64,
+    pool1_bufs:      10,
+    pool2_bufs:      3,
+    pool_reserve:    2,
+    port_fifo_bytes: 1024,
+    lookup_buckets:  128,
+    lookup_slots:    2,
+    lookup_stash:    4,
+    lookup_cache:    16,
+    lookup_moves:    32,
+    frag_contexts:   64,
+    frag_holes:      8,
+    islands:         4,
+    tx_buf_bytes:    32768,
+    max_reads:       32,
+    axi_id_bits:     6
+  };
+
+  localparam cfg_t CFG_4X25G_SMALL = '{
+    num_ports:       4,
+    port_bytes:      8,
+    conn_count:      256,
+    seg_rows:        1024,
+    buf_count:       256,
+    pool0_bufs:      64,
+    pool1_bufs:      10,
+    pool2_bufs:      3,
+    pool_reserve:    2,
+    port_fifo_bytes: 1024,
+    lookup_buckets:  128,
+    lookup_slots:    2,
+    lookup_stash:    4,
+    lookup_cache:    16,
+    lookup_moves:    32,
+    frag_contexts:   64,
+    frag_holes:      8,
+    islands:         4,
+    tx_buf_bytes:    32768,
+    max_reads:       32,
+    axi_id_bits:     6
+  };
+
+  // Build selector of the top level: 0 100G, 1 4 x 25G, 2 and 3 their 1/16 layout sizes
+  function automatic cfg_t build_cfg(int unsigned build);
+    unique case (build)
+      1: return CFG_4X25G;
+      2: return CFG_100G_SMALL;
+      3: return CFG_4X25G_SMALL;
+      default: return CFG_100G;
+    endcase
+  endfunction
+
+  // FIXED WIDTHS
+  // Types carry the full-size widths in every build. A reduced build uses
+  // the low bits of an index and keeps the rest zero.
+  localparam int unsigned BeatBytes = 32;
+  localparam int unsigned BeatBits = BeatBytes * 8;
+  localparam int unsigned RowBytes = 64;
+  localparam int unsigned RowBits = RowBytes * 8;
+  localparam int unsigned Banks = 4;
+  localparam int unsigned MaxPorts = 4;
+  localparam int unsigned ConnBits = 12;
+  localparam int unsigned GenBits = 4;
+  localparam int unsigned BufBits = 12;
+  localparam int unsigned RowAddrBits = 14;
+  localparam int unsigned FrameLenBits = 14;  // up to 16,383 bytes
+  localparam int unsigned MaxFrameBytes = 9018;
+  localparam int unsigned MinFrameBytes = 64;
+  localparam int unsigned Pools = 3;
+  localparam int unsigned AxiAddrBits = 64;
+  localparam int unsigned AxiDataBits = 256;
+  localparam int unsigned AxiLenBits = 8;
+  localparam int unsigned ApbAddrBits = 16;
+
+  localparam int unsigned PoolBytes[Pools] = '{256, 2048, 9216};
+  localparam int unsigned PoolRows[Pools] = '{4, 32, 144};
+
+  typedef logic [ConnBits-1:0] conn_id_t;
+  typedef logic [GenBits-1:0] gen_t;
+  typedef logic [BufBits-1:0] buf_num_t;
+  typedef logic [1:0] port_t;
+  typedef logic [1:0] pool_t;
+  typedef logic [FrameLenBits-1:0] frame_len_t;
+  typedef logic [31:0] seq_t;
+
+  typedef struct packed {
+    gen_t     gen;
+    conn_id_t id;
+  } conn_ref_t;
+
+  // INGRESS STREAM
+  // Byte 0 of the frame is data[7:0]. Every beat but the last is full.
+  typedef struct packed {
+    logic [BeatBits-1:0] data;
+    logic [5:0]          bytes;  // valid bytes, 1 to 32
+    logic                first;
+    logic                last;
+    logic                error;  // MAC reported a bad frame (last beat)
+    port_t               port;
+  } beat_t;
+
+  // Beat towards the segment buffer writer. The pool is chosen on the
+  // first beat from the L2 header length and the IP length.
+  typedef struct packed {
+    beat_t beat;
+    pool_t pool;
+  } wr_beat_t;
+
+  // CONNECTION TUPLE
+  // Remote is the peer, local is this engine. IPv4 addresses sit in
+  // bits [31:0] with the upper bits zero.
+  typedef struct packed {
+    port_t         port;
+    logic [11:0]   vlan_id;  // outer VLAN ID, zero when untagged
+    logic          ipv6;
+    logic [127:0]  remote_addr;
+    logic [127:0]  local_addr;
+    logic [15:0]   remote_port;
+    logic [15:0]   local_port;
+  } tuple_t;
+
+  // FRAME CLASSES
+  typedef enum logic [2:0] {
+    CLS_TCP       = 3'd0,  // TCP over IPv4 or IPv6, not fragmented
+    CLS_UDP       = 3'd1,  // UDP, not fragmented
+    CLS_IPV4_FRAG = 3'd2,  // IPv4 fragment (MF set or offset nonzero)
+    CLS_IP_OTHER  = 3'd3,  // other IP protocol, IPv6 fragment, bad IP header
+    CLS_NON_IP    = 3'd4   // anything else
+  } frame_class_e;
+
+  // TCP flag bits in header order (bit 0 is FIN)
+  localparam int unsigned TcpFin = 0;
+  localparam int unsigned TcpSyn = 1;
+  localparam int unsigned TcpRst = 2;
+  localparam int unsigned TcpPsh = 3;
+  localparam int unsigned TcpAck = 4;
+  localparam int unsigned TcpUrg = 5;
+  localparam int unsigned TcpEce = 6;
+  localparam int unsigned TcpCwr = 7;
+
+  typedef struct packed {
+    logic [31:0] left;
+    logic [31:0] right;
+  } sack_block_t;
+
+  // TCP header fields and options as received
+  typedef struct packed {
+    seq_t           seq;
+    seq_t           ack;
+    logic [31:0]    word4;         // data offset, flags, window as on the wire
+    logic [3:0]     data_offset;
+    logic [8:0]     flags;         // NS and the eight flag bits
+    logic [15:0]    window;
+    logic [15:0]    urgent;
+    logic           mss_valid;
+    logic [15:0]    mss;
+    logic           wscale_valid;
+    logic [3:0]     wscale;
+    logic           sack_ok;
+    logic           ts_valid;
+    logic [31:0]    ts_val;
+    logic [31:0]    ts_ecr;
+    logic [2:0]     sack_count;    // 0 to 4
+    sack_block_t [3:0] sack;       // block 0 first on the wire
+    logic           option_error;  // malformed option list
+  } tcp_info_t;
+
+  // HEADER DESCRIPTOR
+  // Emitted by the parser once the headers are parsed. Offsets count
+  // bytes from the first byte of the destination MAC address.
+  typedef struct packed {
+    port_t          port;
+    frame_class_e   cls;
+    logic [1:0]     vlan_count;
+    logic [11:0]    outer_vid;
+    logic           ipv6;
+    logic [4:0]     l3_offset;      // 14, 18 or 22
+    logic [7:0]     l4_offset;
+    logic [7:0]     payload_offset;
+    logic [15:0]    ip_len;         // IPv4 total length, IPv6 40 plus payload length
+    frame_len_t     payload_len;    // L4 payload bytes from the IP length
+    logic [7:0]     ip_proto;       // last next-header value for IPv6
+    logic [15:0]    ip_id;
+    logic           more_frags;
+    logic [12:0]    frag_offset;    // in 8-byte units
+    tuple_t         tuple;
+    tcp_info_t      tcp;
+  } hdr_desc_t;
+
+  // VERDICT
+  // Emitted at the last beat of every frame, in frame order.
+  typedef struct packed {
+    frame_len_t  frame_len;   // bytes received including the FCS
+    logic        fcs_ok;
+    logic        ip_csum_ok;  // true when there is no IPv4 header
+    logic        l4_csum_ok;  // TCP or UDP checksum with pseudo-header
+    logic        len_ok;      // IP length fits the frame
+    logic        truncated;   // frame ended inside the headers
+    logic        mac_error;
+    logic [15:0] l4_sum;      // folded one's-complement sum of the L4 bytes
+  } verdict_t;
+
+  // BUFFERS
+  typedef enum logic [2:0] {
+    OWN_FREE     = 3'd0,
+    OWN_INFLIGHT = 3'd1,  // written by ingress, not yet decided
+    OWN_CONN     = 3'd2,  // island buffer of a connection
+    OWN_FRAG     = 3'd3,  // reassembly context
+    OWN_HOST     = 3'd4   // queued for an exception or pass-through write
+  } owner_kind_e;
+
+  typedef struct packed {
+    owner_kind_e kind;
+    conn_id_t    id;      // connection or context number
+    gen_t        gen;     // generation, or the free epoch for a free buffer
+  } owner_t;
+
+  typedef struct packed {
+    logic     valid;
+    buf_num_t num;
+  } buf_link_t;
+
+  typedef struct packed {
+    buf_link_t  next;
+    buf_link_t  prev;
+    frame_len_t offset;   // first byte of interest
+    frame_len_t length;
+    owner_t     owner;
+  } buf_desc_t;
+
+  typedef struct packed {
+    pool_t    pool;
+    buf_num_t num;
+  } buf_ref_t;
+
+  // Per-frame result of the ingress writer, in frame order
+  typedef struct packed {
+    logic       dropped;      // no buffer, or the frame overran it
+    logic       provisional;  // taken from the pool reserve
+    buf_ref_t   buffer;
+    frame_len_t length;
+  } alloc_result_t;
+
+  // CONNECTION EVENTS
+  typedef enum logic [2:0] {
+    EV_COMMIT     = 3'd0,
+    EV_PLACE_FAIL = 3'd1,
+    EV_COMMAND    = 3'd2,
+    EV_TX_GRANT   = 3'd3,
+    EV_TIMER      = 3'd4,
+    EV_CREDIT     = 3'd5,
+    EV_READ_FAIL  = 3'd6   // buffer read error after commit
+  } event_kind_e;
+
+  typedef struct packed {
+    conn_ref_t     conn;
+    hdr_desc_t     hdr;
+    verdict_t      verdict;
+    alloc_result_t buffer;
+  } commit_event_t;
+
+  // Frame for the pass-through receive ring, with its check status
+  typedef struct packed {
+    port_t        port;
+    frame_class_e cls;
+    buf_ref_t     buffer;
+    frame_len_t   length;
+    logic         ip_csum_ok;
+    logic         l4_csum_ok;
+  } pass_frame_t;
+
+  // PLACEMENT
+  typedef enum logic [1:0] {
+    JOB_RING   = 2'd0,
+    JOB_EXCEPT = 2'd1,
+    JOB_PASS   = 2'd2
+  } job_queue_e;
+
+  typedef struct packed {
+    job_queue_e destination;
+    conn_ref_t  conn;
+    buf_num_t   head;        // first buffer of the chain
+    logic [7:0] offset;      // first payload byte in the first buffer
+    seq_t       seq;         // stream position of the first byte
+    frame_len_t length;      // payload bytes of a single-buffer job
+    logic       chain;       // island drain, walk the descriptor links
+    seq_t       end_seq;     // stream position after the last byte
+  } place_job_t;
+
+  typedef struct packed {
+    conn_ref_t   conn;
+    seq_t        ack;        // requested ACK number
+    logic        immediate;
+    logic [15:0] window;     // scaled window to advertise
+    logic        ts_valid;
+    logic [31:0] ts_val;
+    logic [31:0] ts_ecr;
+  } ack_req_t;
+
+  // HOST RINGS
+  typedef struct packed {
+    logic [AxiAddrBits-1:0] base;
+    logic [4:0]             log2_entries;  // or log2 bytes for byte rings
+    logic [31:0]            producer;
+    logic [31:0]            consumer;
+  } ring_ptr_t;
+
+  // AXI
+  typedef enum logic [1:0] {
+    RESP_OKAY   = 2'b00,
+    RESP_EXOKAY = 2'b01,
+    RESP_SLVERR = 2'b10,
+    RESP_DECERR = 2'b11
+  } axi_resp_e;
+
+  // AXI CLIENT PORTS
+  // Default request and response types of flt_axi. A burst is INCR with
+  // 32-byte beats, and len is the beat count minus one.
+  localparam int unsigned AxiStrbBits = AxiDataBits / 8;
+  localparam int unsigned AxiMaxBeats = 16;
+  localparam int unsigned AxiTagBits = 16;
+
+  typedef logic [AxiTagBits-1:0] axi_tag_t;
+
+  typedef struct packed {
+    logic [AxiAddrBits-1:0] addr;
+    logic [3:0]             len;
+    axi_tag_t               tag;
+  } axi_wr_req_t;
+
+  typedef struct packed {
+    logic [AxiDataBits-1:0] data;
+    logic [AxiStrbBits-1:0] strb;
+  } axi_wr_beat_t;
+
+  typedef struct packed {
+    axi_tag_t  tag;
+    axi_resp_e resp;
+  } axi_wr_rsp_t;
+
+  typedef struct packed {
+    logic [AxiAddrBits-1:0] addr;
+    logic [3:0]             len;
+    axi_tag_t               tag;
+  } axi_rd_req_t;
+
+  typedef struct packed {
+    axi_tag_t               tag;
+    logic [3:0]             beat;  // beat index within the burst
+    logic                   last;
+    axi_resp_e              resp;
+    logic [AxiDataBits-1:0] data;
+  } axi_rd_rsp_t;
+
+  // EGRESS PORTS
+  // Largest frame the egress accepts, without FCS, and its beats with FCS
+  localparam int unsigned EgressMaxBytes = MaxFrameBytes - 4;
+  localparam int unsigned EgressMaxBeats = (MaxFrameBytes + BeatBytes - 1) / BeatBytes;
+  localparam int unsigned EgressClasses = 4;
+
+  typedef enum logic [1:0] {
+    EG_ACK  = 2'd0,
+    EG_RTX  = 2'd1,
+    EG_NEW  = 2'd2,
+    EG_PASS = 2'd3
+  } egress_class_e;
+
+  // BUFFER MANAGER PORTS
+  // Default request and response types of flt_bufmgr
+  localparam int unsigned BufRowBits = 8;  // row within a buffer, up to 143
+  localparam int unsigned BufReadTagBits = 8;
+
+  typedef struct packed {
+    buf_num_t                  num;
+    logic [BufRowBits-1:0]     row;
+    logic [BufReadTagBits-1:0] tag;
+  } buf_read_req_t;
+
+  typedef struct packed {
+    logic [RowBits-1:0]        data;
+    logic                      corrected;
+    logic                      uncorrectable;
+    logic [BufReadTagBits-1:0] tag;
+  } buf_read_rsp_t;
+
+  typedef enum logic [1:0] {
+    DESC_READ  = 2'd0,
+    DESC_WRITE = 2'd1,  // replace the selected fields
+    DESC_FREE  = 2'd2   // compare-and-free
+  } buf_desc_op_e;
+
+  typedef struct packed {
+    logic next;
+    logic prev;
+    logic offset;
+    logic length;
+    logic owner;
+  } buf_desc_fields_t;
+
+  typedef struct packed {
+    buf_desc_op_e     op;
+    buf_num_t         num;
+    buf_desc_fields_t fields;    // fields a write replaces
+    buf_desc_t        data;      // new field values
+    owner_t           expected;  // owner a free must find
+  } buf_desc_req_t;
+
+  typedef struct packed {
+    buf_desc_op_e op;
+    buf_num_t     num;
+    buf_desc_t    data;           // descriptor before the operation
+    logic         done;           // written, or freed
+    logic         uncorrectable;  // descriptor unreadable, left unchanged
+  } buf_desc_rsp_t;
+
+  typedef struct packed {
+    buf_num_t head;
+    owner_t   owner;
+  } buf_walk_req_t;
+
+  // GLOBAL COUNTERS
+  // Index i is read at APB offset 0x100 + 4 * i.
+  typedef enum int unsigned {
+    CTR_RX_FRAMES         = 0,
+    CTR_RX_DROP_FIFO      = 1,
+    CTR_RX_DROP_OVERSIZE  = 2,
+    CTR_RX_DROP_NOBUF     = 3,
+    CTR_RX_DROP_OVERRUN   = 4,
+    CTR_RX_BAD_FCS        = 5,
+    CTR_RX_BAD_IP_CSUM    = 6,
+    CTR_RX_BAD_L4_CSUM    = 7,
+    CTR_RX_BAD_LENGTH     = 8,
+    CTR_RX_MAC_ERROR      = 9,
+    CTR_LOOKUP_MISS       = 10,
+    CTR_PASS_DROP         = 11,
+    CTR_EXC_DROP          = 12,
+    CTR_STALE_GEN         = 13,
+    CTR_QUAR_DROP         = 14,
+    CTR_ECC_CORRECTED     = 15,
+    CTR_ECC_UNCORRECTABLE = 16,
+    CTR_DOUBLE_FREE       = 17,
+    CTR_FRAG_DROP         = 18,
+    CTR_FRAG_TIMEOUT      = 19,
+    CTR_OOO_DROP          = 20,
+    CTR_STEALS            = 21,
+    CTR_AUDIT_RETURNED    = 22,
+    CTR_TX_FRAMES         = 23,
+    CTR_TX_ACKS           = 24,
+    CTR_TX_RETRANSMITS    = 25,
+    CTR_INSTALL_FAIL      = 26
+  } counter_e;
+
+  localparam int unsigned GlobalCounters = 27;
+  localparam int unsigned CounterIncBits = 3;  // up to seven events a cycle
+
+  // INTERRUPTS
+  localparam int unsigned IrqSources = 6;  // CMD_DONE to ERROR
+  localparam int unsigned ErrCauses = 8;   // STATE_ECC to CMD_AXI
+  localparam int unsigned IrqError = 5;
+
+  // SECDED
+  localparam int unsigned EccDataBits = 64;
+  localparam int unsigned EccCodeBits = 72;
+
+  // Hsiao-style (72,64) code. The data bit columns are the 56 eight-bit
+  // patterns of weight three, then the first 8 of weight five, in
+  // ascending order. Check bit r has the column with only bit r set.
+  typedef logic [EccCodeBits-EccDataBits-1:0] ecc_check_t;
+  typedef ecc_check_t [EccDataBits-1:0] ecc_columns_t;
+  typedef logic [EccCodeBits-EccDataBits-1:0][EccDataBits-1:0] ecc_rows_t;
+
+  typedef struct packed {
+    logic [EccDataBits-1:0] data;
+    logic                   corrected;
+    logic                   uncorrectable;
+  } ecc_result_t;
+
+  function automatic ecc_columns_t ecc_column_table();
+    ecc_columns_t columns;
+    int unsigned  found;
+    found = 0;
+    for (int unsigned weight = 3; weight <= 5; weight += 2) begin
+      for (int unsigned pattern = 0; pattern < 256; pattern++) begin
+        if ($countones(pattern) == weight && found < EccDataBits) begin
+          columns[found] = pattern[7:0];
+          found++;
+        end
+      end
+    end
+    return columns;
+  endfunction
+
+  function automatic ecc_rows_t ecc_row_table(ecc_columns_t columns);
+    ecc_rows_t rows;
+    for (int unsigned row = 0; row < EccCodeBits - EccDataBits; row++) begin
+      for (int unsigned column = 0; column < EccDataBits; column++) begin
+        rows[row][column] = columns[column][row];
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam ecc_columns_t EccColumns = ecc_column_table();
+  localparam ecc_rows_t EccRows = ecc_row_table(EccColumns);
+
+  function automatic ecc_check_t ecc_column(int unsigned bit_index);
+    return EccColumns[bit_index];
+  endfunction
+
+  function automatic ecc_check_t ecc_check(logic [EccDataBits-1:0] data);
+    ecc_check_t check;
+    for (int unsigned row = 0; row < EccCodeBits - EccDataBits; row++) begin
+      check[row] = ^(data & EccRows[row]);
+    end
+    return check;
+  endfunction
+
+  function automatic logic [EccCodeBits-1:0] ecc_encode(logic [EccDataBits-1:0] data);
+    return {ecc_check(data), data};
+  endfunction
+
+  function automatic ecc_check_t ecc_syndrome(logic [EccCodeBits-1:0] code);
+    return code[EccCodeBits-1:EccDataBits] ^ ecc_check(code[EccDataBits-1:0]);
+  endfunction
+
+  // A zero syndrome is clean, a data column or a single check bit is one
+  // error, and anything else (every even weight) is uncorrectable.
+  function automatic ecc_result_t ecc_decode(logic [EccCodeBits-1:0] code);
+    ecc_result_t result;
+    ecc_check_t  syndrome;
+    logic        data_hit;
+    syndrome = ecc_syndrome(code);
+    data_hit = 1'b0;
+    result.data = code[EccDataBits-1:0];
+    for (int unsigned column = 0; column < EccDataBits; column++) begin
+      if (syndrome == EccColumns[column]) begin
+        result.data[column] = ~result.data[column];
+        data_hit = 1'b1;
+      end
+    end
+    result.corrected = data_hit || $countones(syndrome) == 1;
+    result.uncorrectable = syndrome != '0 && !result.corrected;
+    return result;
+  endfunction
+
+  // LOOKUP PORTS
+  typedef logic [7:0] lookup_tag_t;
+
+  typedef struct packed {
+    tuple_t      tuple;
+    lookup_tag_t tag;
+  } lookup_req_t;
+
+  typedef struct packed {
+    logic        hit;
+    conn_ref_t   conn;
+    lookup_tag_t tag;
+  } lookup_resp_t;
+
+  typedef enum logic {
+    LOOKUP_INSERT = 1'b0,
+    LOOKUP_DELETE = 1'b1
+  } lookup_op_e;
+
+  typedef struct packed {
+    lookup_op_e op;
+    tuple_t     tuple;
+    conn_ref_t  conn;  // not used by a delete
+  } lookup_cmd_t;
+
+endpackage

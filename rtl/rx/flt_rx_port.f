@@ -1,0 +1,3 @@
+rtl/rx/flt_rx_port_lane.sv
+rtl/rx/flt_rx_port.sv
+rtl/rx/flt_rx_merge.sv

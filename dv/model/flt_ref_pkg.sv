@@ -1,0 +1,417 @@
+package flt_ref_pkg;
+  import flt_pkg::*;
+
+  typedef logic [7:0] byte_q_t[$];
+
+  localparam int unsigned MaxExtBytes = 128;
+  localparam logic [31:0] Crc32Reflected = 32'hEDB88320;
+  localparam logic [31:0] Crc32cReflected = 32'h82F63B78;
+
+  // ONE'S-COMPLEMENT ARITHMETIC
+  function automatic logic [15:0] csum_fold(logic [63:0] sum);
+    while (sum[63:16] != 0) sum = {48'd0, sum[15:0]} + {16'd0, sum[63:16]};
+    return sum[15:0];
+  endfunction
+
+  function automatic logic [15:0] csum_add(logic [15:0] left, logic [15:0] right);
+    return csum_fold({48'd0, left} + {48'd0, right});
+  endfunction
+
+  // An odd last byte counts as the high half of its word.
+  function automatic logic [15:0] csum_bytes(ref byte_q_t data, input int start, input int stop,
+                                             input logic [15:0] initial_sum = '0);
+    logic [63:0] sum;
+    sum = {48'd0, initial_sum};
+    for (int i = start; i < stop; i += 2) begin
+      sum += {48'd0, data[i], (i + 1 < stop) ? data[i+1] : 8'h00};
+    end
+    return csum_fold(sum);
+  endfunction
+
+  function automatic logic [15:0] csum_recompute(logic [15:0] rest_sum, logic [15:0] field);
+    return ~csum_add(rest_sum, field);
+  endfunction
+
+  // RFC 1624 eqn. 3: HC' = ~(~HC + ~m + m')
+  function automatic logic [15:0] csum_incremental(logic [15:0] old_csum, logic [15:0] old_field,
+                                                   logic [15:0] new_field);
+    return ~csum_add(csum_add(~old_csum, ~old_field), new_field);
+  endfunction
+
+  // RFC 1141 form HC + m + ~m', kept to show its negative-zero result
+  function automatic logic [15:0] csum_incremental_rfc1141(
+      logic [15:0] old_csum, logic [15:0] old_field, logic [15:0] new_field);
+    return csum_add(csum_add(old_csum, old_field), ~new_field);
+  endfunction
+
+  // CRC
+  function automatic logic [31:0] crc_reflected(ref byte_q_t data, input int start, input int stop,
+                                                input logic [31:0] poly);
+    logic [31:0] crc;
+    crc = '1;
+    for (int i = start; i < stop; i++) begin
+      crc ^= {24'd0, data[i]};
+      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ poly : crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic [31:0] crc32(ref byte_q_t data, input int start, input int stop);
+    return crc_reflected(data, start, stop, Crc32Reflected);
+  endfunction
+
+  function automatic logic [31:0] crc32c(ref byte_q_t data, input int start, input int stop);
+    return crc_reflected(data, start, stop, Crc32cReflected);
+  endfunction
+
+  // PARSER
+  // Comparison groups. A cleared group is zeroed on both sides before the compare.
+  typedef struct packed {
+    logic desc;    // descriptor beyond the port
+    logic l3;      // descriptor beyond L2, class and IP version
+    logic l4_loc;  // ip_proto and l4_offset
+    logic len;     // len_ok
+    logic csum;    // ip_csum_ok and l4_csum_ok
+    logic sum;     // l4_sum
+  } parse_care_t;
+
+  function automatic logic [7:0] byte_at(ref byte_q_t data, input int limit, input int offset);
+    return (offset < limit) ? data[offset] : 8'h00;
+  endfunction
+
+  function automatic logic [31:0] word_at(ref byte_q_t data, input int limit, input int offset,
+                                          input int size);
+    logic [31:0] value;
+    value = '0;
+    for (int i = 0; i < size; i++) value = {value[23:0], byte_at(data, limit, offset + i)};
+    return value;
+  endfunction
+
+  function automatic logic [15:0] half_at(ref byte_q_t data, input int limit, input int offset);
+    return 16'(word_at(data, limit, offset, 2));
+  endfunction
+
+  function automatic logic [127:0] addr_at(ref byte_q_t data, input int limit, input int offset,
+                                           input int size);
+    logic [127:0] value;
+    value = '0;
+    for (int i = 0; i < size; i++) value = {value[119:0], byte_at(data, limit, offset + i)};
+    return value;
+  endfunction
+
+  function automatic void parse_options(ref byte_q_t data, input int limit, input int start,
+                                        input int stop, inout tcp_info_t tcp);
+    int offset;
+    int length;
+    logic [7:0] kind;
+    offset = start;
+    while (offset < stop) begin
+      kind = byte_at(data, limit, offset);
+      if (kind == 0) return;
+      if (kind == 1) begin
+        offset++;
+        continue;
+      end
+      if (offset + 1 >= stop) begin
+        tcp.option_error = 1'b1;
+        return;
+      end
+      length = int'(byte_at(data, limit, offset + 1));
+      if (length < 2 || offset + length > stop) begin
+        tcp.option_error = 1'b1;
+        return;
+      end
+      case (kind)
+        8'd2: begin
+          if (length != 4) begin
+            tcp.option_error = 1'b1;
+            return;
+          end
+          tcp.mss_valid = 1'b1;
+          tcp.mss = half_at(data, limit, offset + 2);
+        end
+        8'd3: begin
+          if (length != 3) begin
+            tcp.option_error = 1'b1;
+            return;
+          end
+          tcp.wscale_valid = 1'b1;
+          tcp.wscale = 4'(byte_at(data, limit, offset + 2));
+        end
+        8'd4: begin
+          if (length != 2) begin
+            tcp.option_error = 1'b1;
+            return;
+          end
+          tcp.sack_ok = 1'b1;
+        end
+        8'd5: begin
+          if (length != 10 && length != 18 && length != 26 && length != 34) begin
+            tcp.option_error = 1'b1;
+            return;
+          end
+          tcp.sack_count = 3'((length - 2) / 8);
+          for (int block = 0; block < (length - 2) / 8; block++) begin
+            tcp.sack[block].left  = word_at(data, limit, offset + 2 + 8 * block, 4);
+            tcp.sack[block].right = word_at(data, limit, offset + 6 + 8 * block, 4);
+          end
+        end
+        8'd8: begin
+          if (length != 10) begin
+            tcp.option_error = 1'b1;
+            return;
+          end
+          tcp.ts_valid = 1'b1;
+          tcp.ts_val   = word_at(data, limit, offset + 2, 4);
+          tcp.ts_ecr   = word_at(data, limit, offset + 6, 4);
+        end
+        default: ;
+      endcase
+      offset += length;
+    end
+  endfunction
+
+  // Expected descriptor and verdict of one frame (FCS included). Reads past the frame return zero and
+  // only count towards the header length the parser needed.
+  function automatic void parse_frame(ref byte_q_t frame, input port_t port, input logic mac_error,
+                                      output hdr_desc_t desc, output verdict_t verdict,
+                                      output parse_care_t care);
+    int limit;
+    int l3;
+    int l4;
+    int needed;
+    int datagram_end;
+    int ext_bytes;
+    int length;
+    int data_offset;
+    logic [15:0] ethertype;
+    logic [7:0] next_header;
+    logic [7:0] lead;  // version and IHL, later the TCP data offset
+    logic [15:0] ip_len;
+    logic [7:0] proto;
+    logic [127:0] src;
+    logic [127:0] dst;
+    logic [15:0] pseudo;
+    logic is_ip;
+    logic third_tag;
+    logic stopped;
+    logic first;
+    logic fits;
+
+    desc = '0;
+    verdict = '0;
+    care = '1;
+    limit = frame.size() - 4;
+    desc.port = port;
+    verdict.frame_len = frame_len_t'(frame.size());
+    verdict.fcs_ok = crc32(frame, 0, limit) ==
+        {frame[limit+3], frame[limit+2], frame[limit+1], frame[limit]};
+    verdict.mac_error = mac_error;
+    verdict.ip_csum_ok = 1'b1;
+    verdict.l4_csum_ok = 1'b1;
+    is_ip = 1'b0;
+    ip_len = '0;
+    proto = '0;
+    src = '0;
+    dst = '0;
+    l4 = 0;
+
+    // L2
+    ethertype = half_at(frame, limit, 12);
+    l3 = 14;
+    third_tag = 1'b0;
+    while (ethertype == 16'h8100 || ethertype == 16'h88A8) begin
+      if (desc.vlan_count == 2) begin
+        third_tag = 1'b1;
+        break;
+      end
+      if (desc.vlan_count == 0) desc.outer_vid = 12'(half_at(frame, limit, l3));
+      desc.vlan_count++;
+      ethertype = half_at(frame, limit, l3 + 2);
+      l3 += 4;
+    end
+    desc.l3_offset = 5'(l3);
+    needed = l3;
+    lead = byte_at(frame, limit, l3);
+
+    // L3
+    if (third_tag || (ethertype != 16'h0800 && ethertype != 16'h86DD)) begin
+      desc.cls = CLS_NON_IP;
+    end else if (ethertype == 16'h0800) begin
+      needed = l3 + 20;
+      if (lead[7:4] != 4'd4 || lead[3:0] < 4'd5) begin
+        desc.cls  = CLS_IP_OTHER;
+        care.l3   = 1'b0;
+        care.len  = 1'b0;
+        care.csum = 1'b0;
+      end else begin
+        is_ip = 1'b1;
+        l4 = l3 + 4 * int'(lead[3:0]);
+        needed = l4;
+        ip_len = half_at(frame, limit, l3 + 2);
+        proto = byte_at(frame, limit, l3 + 9);
+        src = addr_at(frame, limit, l3 + 12, 4);
+        dst = addr_at(frame, limit, l3 + 16, 4);
+        desc.ip_id = half_at(frame, limit, l3 + 4);
+        desc.more_frags = 1'(byte_at(frame, limit, l3 + 6) >> 5);
+        desc.frag_offset = 13'(half_at(frame, limit, l3 + 6));
+        verdict.ip_csum_ok = csum_bytes(frame, l3, (l4 < limit) ? l4 : limit) == 16'hFFFF;
+        if (desc.more_frags || desc.frag_offset != 0) desc.cls = CLS_IPV4_FRAG;
+        else if (proto == 8'd6) desc.cls = CLS_TCP;
+        else if (proto == 8'd17) desc.cls = CLS_UDP;
+        else desc.cls = CLS_IP_OTHER;
+      end
+    end else begin
+      desc.ipv6 = 1'b1;
+      needed = l3 + 40;
+      if (lead[7:4] != 4'd6) begin
+        desc.cls  = CLS_IP_OTHER;
+        care.l3   = 1'b0;
+        care.len  = 1'b0;
+        care.csum = 1'b0;
+      end else begin
+        is_ip = 1'b1;
+        ip_len = 16'(40 + half_at(frame, limit, l3 + 4));
+        src = addr_at(frame, limit, l3 + 8, 16);
+        dst = addr_at(frame, limit, l3 + 24, 16);
+        next_header = byte_at(frame, limit, l3 + 6);
+        l4 = l3 + 40;
+        ext_bytes = 0;
+        stopped = 1'b0;
+        first = 1'b1;
+
+        // Extension chain
+        while ((next_header == 8'd0 && first) || next_header == 8'd43 || next_header == 8'd60) begin
+          length = (int'(byte_at(frame, limit, l4 + 1)) + 1) * 8;
+          if (ext_bytes + length > MaxExtBytes || (next_header == 8'd43 && byte_at(
+                  frame, limit, l4 + 3
+              ) != 0)) begin
+            stopped = 1'b1;
+            break;
+          end
+          needed = l4 + length;
+          next_header = byte_at(frame, limit, l4);
+          l4 += length;
+          ext_bytes += length;
+          first = 1'b0;
+        end
+        if (next_header == 8'd44) stopped = 1'b1;
+        if (l4 > needed) needed = l4;
+        proto = next_header;
+        if (stopped) begin
+          desc.cls = CLS_IP_OTHER;
+          care.l4_loc = 1'b0;
+        end else if (proto == 8'd6) desc.cls = CLS_TCP;
+        else if (proto == 8'd17) desc.cls = CLS_UDP;
+        else desc.cls = CLS_IP_OTHER;
+      end
+    end
+    if (is_ip) begin
+      desc.ip_len = ip_len;
+      desc.ip_proto = proto;
+      desc.l4_offset = 8'(l4);
+    end
+
+    // L4
+    if (desc.cls == CLS_TCP) begin
+      lead = byte_at(frame, limit, l4 + 12);
+      data_offset = int'(lead[7:4]);
+      needed = l4 + 20;
+      if (data_offset < 5) begin
+        desc.cls = CLS_IP_OTHER;
+      end else begin
+        needed = l4 + 4 * data_offset;
+        desc.tcp.seq = word_at(frame, limit, l4 + 4, 4);
+        desc.tcp.ack = word_at(frame, limit, l4 + 8, 4);
+        desc.tcp.word4 = word_at(frame, limit, l4 + 12, 4);
+        desc.tcp.data_offset = 4'(data_offset);
+        desc.tcp.flags = 9'(half_at(frame, limit, l4 + 12));
+        desc.tcp.window = half_at(frame, limit, l4 + 14);
+        desc.tcp.urgent = half_at(frame, limit, l4 + 18);
+        desc.payload_offset = 8'(l4 + 4 * data_offset);
+        desc.payload_len = frame_len_t'(int'(ip_len) - (l4 - l3) - 4 * data_offset);
+        parse_options(frame, limit, l4 + 20, l4 + 4 * data_offset, desc.tcp);
+      end
+    end else if (desc.cls == CLS_UDP) begin
+      needed = l4 + 8;
+      desc.payload_offset = 8'(l4 + 8);
+      desc.payload_len = frame_len_t'(int'(ip_len) - (l4 - l3) - 8);
+    end
+    if (desc.cls == CLS_TCP || desc.cls == CLS_UDP) begin
+      desc.tuple.port = port;
+      desc.tuple.vlan_id = desc.outer_vid;
+      desc.tuple.ipv6 = desc.ipv6;
+      desc.tuple.remote_addr = src;
+      desc.tuple.local_addr = dst;
+      desc.tuple.remote_port = half_at(frame, limit, l4);
+      desc.tuple.local_port = half_at(frame, limit, l4 + 2);
+    end
+    verdict.truncated = limit < needed;
+
+    // VERDICT
+    datagram_end = l3 + int'(ip_len);
+    fits = is_ip && datagram_end <= limit;
+    verdict.len_ok = frame.size() >= MinFrameBytes && (!is_ip || fits);
+    if (desc.cls == CLS_TCP || desc.cls == CLS_UDP || desc.cls == CLS_IPV4_FRAG) begin
+      if (fits && l4 <= datagram_end && !verdict.truncated) begin
+        verdict.l4_sum = csum_bytes(frame, l4, datagram_end);
+      end else begin
+        care.sum = 1'b0;
+      end
+    end
+    if ((desc.cls == CLS_TCP || desc.cls == CLS_UDP) && fits && l4 <= datagram_end) begin
+      length = int'(ip_len) - (l4 - l3);
+      if (desc.ipv6) begin
+        pseudo = csum_fold({48'd0, 16'(length >> 16)} + {48'd0, 16'(length)} + {56'd0, proto});
+        for (int i = 0; i < 8; i++) begin
+          pseudo = csum_add(pseudo, src[127-16*i-:16]);
+          pseudo = csum_add(pseudo, dst[127-16*i-:16]);
+        end
+      end else begin
+        pseudo = csum_fold({48'd0, src[31:16]} + {48'd0, src[15:0]} + {48'd0, dst[31:16]} +
+                           {48'd0, dst[15:0]} + {56'd0, proto} + {48'd0, 16'(length)});
+      end
+      verdict.l4_csum_ok = csum_bytes(frame, l4, datagram_end, pseudo) == 16'hFFFF;
+      if (desc.cls == CLS_UDP && !desc.ipv6 && half_at(frame, limit, l4 + 6) == 0) begin
+        verdict.l4_csum_ok = 1'b1;
+      end
+    end
+    if (verdict.truncated || !verdict.len_ok) care.csum = 1'b0;
+    if (verdict.truncated) begin
+      care.desc = 1'b0;
+      care.sum  = 1'b0;
+    end
+  endfunction
+
+  // Zeroes what the comparison groups leave open, on the expected and the observed side alike.
+  function automatic void apply_care(inout hdr_desc_t desc, inout verdict_t verdict,
+                                     input parse_care_t care);
+    hdr_desc_t kept;
+    if (!care.desc) begin
+      kept = '0;
+      kept.port = desc.port;
+      desc = kept;
+    end
+    if (!care.l3) begin
+      kept = '0;
+      kept.port = desc.port;
+      kept.cls = desc.cls;
+      kept.vlan_count = desc.vlan_count;
+      kept.outer_vid = desc.outer_vid;
+      kept.ipv6 = desc.ipv6;
+      kept.l3_offset = desc.l3_offset;
+      desc = kept;
+    end
+    if (!care.l4_loc) begin
+      desc.ip_proto  = '0;
+      desc.l4_offset = '0;
+    end
+    if (!care.len) verdict.len_ok = 1'b0;
+    if (!care.csum) begin
+      verdict.ip_csum_ok = 1'b0;
+      verdict.l4_csum_ok = 1'b0;
+    end
+    if (!care.sum) verdict.l4_sum = '0;
+  endfunction
+
+endpackage

@@ -4,6 +4,8 @@ BUILDS := 100g 4x25g
 JOBS ?= $(shell nproc)
 UNIT_DIRS := $(sort $(patsubst %/runs.txt,%,$(wildcard dv/unit/*/runs.txt)))
 export TMPDIR ?= /tmp
+# Verilator compiles its runtime once per testbench build; ccache shares those objects
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache,)
 
 .PHONY: all ci lint lint-header test elab model mutants mutants-draw clean $(addprefix test-,$(notdir $(UNIT_DIRS)))
 

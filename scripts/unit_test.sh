@@ -13,6 +13,7 @@ status=0
 while read -r variant args; do
   case "$variant" in ""|\#*) continue ;; esac
   obj=$out/$variant
+  rm -f "$obj/sim"
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -O2 --build-jobs 2 \

@@ -1,0 +1,2 @@
+dv/unit/common_crc/crc_bench.sv
+dv/unit/common_crc/tb_common_crc.sv

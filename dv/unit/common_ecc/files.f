@@ -1,0 +1,1 @@
+dv/unit/common_ecc/tb_common_ecc.sv

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Builds and runs the tests of one testbench folder; prints one PASS or FAIL line a run.
 set -u
-dir=$1
+dir=$(cd "$1" && pwd)
 name=$(basename "$dir")
 root=$(cd "$(dirname "$0")/.." && pwd)
+# File lists name paths from the tree's root
+cd "$root"
 out=$root/build/test/$name
 mkdir -p "$out"
 status=0
@@ -39,6 +41,9 @@ while read -r variant run plusargs; do
   rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -qE "TEST FAILED|%Error|Assertion failed" "$log"; then
     echo "PASS $name/$run"
+  elif [ $rc -eq 124 ]; then
+    echo "FAIL $name/$run (wall-clock timeout, see build/test/$name/$variant.$run.log)"
+    status=1
   else
     echo "FAIL $name/$run (exit $rc, see build/test/$name/$variant.$run.log)"
     status=1

@@ -1,0 +1,132 @@
+#!/usr/bin/env bash
+# Draws one-line RTL faults into dv/mutants.tsv, or applies each to a copy of the tree and runs its test.
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+table=$root/dv/mutants.tsv
+cd "$root"
+
+# FAULT OPERATORS, tried in this order
+operators=(
+  '==@!='
+  '!=@=='
+  '&&@||'
+  '||@&&'
+  '>=@>'
+  ' < @ <= '
+  ' + @ - '
+  ' - @ + '
+  "1'b1@1'b0"
+  "1'b0@1'b1"
+  ' & @ | '
+  ' | @ & '
+  '!@'
+  '~@'
+)
+
+eligible_lines() {
+  # Statement lines of logic: no comments, declarations, assertions or ports
+  grep -nE '(<=|=|\bif\b|\?)' "$1" \
+    | grep -vE '^\s*[0-9]+:\s*(//|`|localparam|parameter|typedef|input|output|logic|import|module|endmodule|assert|assume|cover|property|a_|[A-Za-z_]+\s*:\s*assert)' \
+    | grep -vE '(\$|\|->|\|=>|##)'
+}
+
+# Common modules are tested by the testbench of their group
+test_for() {
+  case "$1" in
+    */flt_crc.sv) echo dv/unit/common_crc ;;
+    */flt_csum_acc.sv) echo dv/unit/common_csum ;;
+    */flt_fifo.sv | */flt_skid.sv | */flt_rst_sync.sv) echo dv/unit/common_fifo ;;
+    rtl/common/*) echo dv/unit/common_ecc ;;
+    *) echo "dv/unit/$2" ;;
+  esac
+}
+
+draw() {
+  unit=$1
+  shift
+  if [ ! -f "$table" ]; then
+    {
+      echo "# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.sh applies to a copy of"
+      echo "# the RTL and runs against the named testbench; the product RTL never contains them. Rows are drawn"
+      echo "# with shuf, two per unit (one in control logic, one in data), and later draws only add rows."
+      printf '# id\tunit\tfile\tline\tclass\told\tnew\ttest\n'
+    } > "$table"
+  fi
+  for class in control data; do
+    candidates=$(for f in "$@"; do eligible_lines "$f" | sed "s|^|$f:|"; done)
+    if [ "$class" = control ]; then
+      candidates=$(grep -E '\b(if|case|else)\b|\?|_valid|_ready|state' <<< "$candidates")
+    else
+      candidates=$(grep -vE '\b(if|case|else)\b|\?|_valid|_ready|state' <<< "$candidates")
+    fi
+    picked=""
+    while read -r entry; do
+      file=${entry%%:*}; rest=${entry#*:}; line=${rest%%:*}; text=${rest#*:}
+      for op in "${operators[@]}"; do
+        from=${op%%@*}; to=${op#*@}
+        if [[ "$text" == *"$from"* ]]; then
+          new=${text/"$from"/"$to"}
+          picked="$file	$line	$class	$text	$new"
+          break
+        fi
+      done
+      [ -n "$picked" ] && break
+    done < <(shuf --random-source=<(yes "$unit$class") <<< "$candidates")
+    [ -n "$picked" ] || { echo "no $class line found for $unit"; exit 1; }
+    id=$(( $(grep -vc '^#' "$table") + 1 ))
+    printf 'M%02d\t%s\t%s\t%s\n' "$id" "$unit" "$picked" "$(test_for "${picked%%	*}" "$unit")" >> "$table"
+  done
+}
+
+run_one() {
+  IFS=$'\t' read -r id unit file line class old new test <<< "$1"
+  work=$root/build/mutants/$id
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r "$root/rtl" "$root/dv" "$root/scripts" "$work/"
+  current=$(sed -n "${line}p" "$work/$file")
+  if [ "$current" != "$old" ]; then
+    echo "MUTANT $id ERROR: $file:$line no longer holds the drawn text"
+    return
+  fi
+  OLD="$old" NEW="$new" LINE="$line" python3 - "$work/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split('\n')
+index = int(os.environ['LINE']) - 1
+lines[index] = os.environ['NEW']
+open(path, 'w').write('\n'.join(lines))
+PY
+  output=$("$work/scripts/unit_test.sh" "$work/$test" 2>&1)
+  if grep -q ': build' <<< "$output"; then
+    echo "MUTANT $id ERROR: does not build"
+  elif grep -q 'wall-clock timeout' <<< "$output"; then
+    echo "MUTANT $id ERROR: wall-clock timeout is no kill"
+  elif grep -q '^FAIL' <<< "$output"; then
+    echo "MUTANT $id KILLED by $test"
+  else
+    echo "MUTANT $id SURVIVED $unit $file:$line"
+  fi
+}
+
+run() {
+  [ -f "$table" ] || { echo "no mutant table"; echo "0 passed, 1 failed"; exit 1; }
+  export -f run_one
+  export root
+  mkdir -p "$root/build"
+  grep -v '^#' "$table" | grep -v '^$' > "$root/build/mutant_rows.txt"
+  rows=$(wc -l < "$root/build/mutant_rows.txt")
+  [ "$rows" -gt 0 ] || { echo "mutant table is empty"; exit 1; }
+  while IFS= read -r row; do printf '%s\0' "$row"; done < "$root/build/mutant_rows.txt" \
+    | xargs -0 -P "$(nproc)" -I{} bash -c 'run_one "$1"' _ {} | sort | tee "$root/build/mutant_results.txt"
+  killed=$(grep -c 'KILLED' "$root/build/mutant_results.txt")
+  other=$(( rows - killed ))
+  echo "mutants: $killed killed, $other not killed of $rows"
+  [ "$other" -eq 0 ]
+}
+
+case "${1:-}" in
+  draw) shift; draw "$@" ;;
+  run) run ;;
+  *) echo "usage: mutants.sh draw UNIT FILE... | run"; exit 2 ;;
+esac

@@ -1,0 +1,2 @@
+-f rtl/buf/flt_bufmgr.f
+dv/unit/bufmgr/tb_bufmgr.sv

@@ -46,8 +46,9 @@ elab-%:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 # PROTOCOL MODELS (outside CI)
-model:
-	scripts/model.sh
+model: model-check
+
+include model/Makefile.inc
 
 # MUTANTS
 mutants:

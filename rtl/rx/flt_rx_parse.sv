@@ -1,0 +1,605 @@
+// Ingress parser with the FCS, IPv4 header and TCP/UDP checks of one port.
+module flt_rx_parse
+  import flt_pkg::*;
+  import flt_rx_parse_pkg::*;
+#(
+    parameter flt_pkg::cfg_t CFG = flt_pkg::CFG_100G
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      in_valid_i,
+    output logic      in_ready_o,
+    input  beat_t     in_beat_i,
+    output logic      out_valid_o,
+    input  logic      out_ready_i,
+    output wr_beat_t  out_beat_o,
+    output logic      hdr_valid_o,
+    input  logic      hdr_ready_i,
+    output hdr_desc_t hdr_o,
+    output logic      verdict_valid_o,
+    input  logic      verdict_ready_i,
+    output verdict_t  verdict_o
+);
+
+  localparam int unsigned BeatIndexBits = FrameLenBits - 5 + 1;
+  localparam int unsigned ChainHold = 4;  // cycles of the extension header walk
+  localparam int unsigned HdrDepth = 8;
+  localparam int unsigned VerdictDepth = 8;
+  localparam int unsigned CtxDepth = 8;
+  localparam int unsigned HdrInFlight = 4;  // snapshot, three descriptor stages
+  localparam int unsigned VerdictInFlight = 5;  // three accumulator stages, pending, this beat
+  localparam int unsigned HdrCountBits = $clog2(HdrDepth + 1);
+  localparam int unsigned VerdictCountBits = $clog2(VerdictDepth + 1);
+  localparam int unsigned CtxCountBits = $clog2(CtxDepth + 1);
+
+  // INPUT BEAT
+  logic                            accept;
+  logic                            first;
+  logic                            last;
+  logic        [BeatIndexBits-1:0] beat_count;
+  logic        [BeatIndexBits-1:0] beat_index;
+  beat_bytes_t                     beat_data;
+  beat_bytes_t                     beat_masked;
+  logic        [    BeatBytes-1:0] byte_valid;
+  front_t                          front_q;
+  front_t                          front_cur;
+  port_t                           port_q;
+  frame_len_t                      frame_len_q;
+  frame_len_t                      frame_len_cur;
+
+  logic                            skid_ready;
+  logic                            hdr_room;
+  logic                            verdict_room;
+  logic        [              2:0] hold_count;
+  logic                            first_held;
+
+  assign first = in_beat_i.first;
+  assign last = in_beat_i.last;
+  assign beat_data = in_beat_i.data;
+  // During the extension header walk only the next frame waits, since later beats of the
+  // walking frame touch neither the window nor the descriptor stages.
+  assign first_held = first && hold_count != '0;
+  assign in_ready_o = skid_ready && hdr_room && verdict_room && !first_held;
+  assign accept = in_valid_i && in_ready_o;
+  assign beat_index = first ? '0 : beat_count;
+  assign front_cur = first ? decode_front(beat_masked) : front_q;
+
+  always_comb begin
+    logic [FrameLenBits:0] sum;
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      byte_valid[i]  = 6'(i) < in_beat_i.bytes;
+      beat_masked[i] = byte_valid[i] ? beat_data[i] : 8'h00;
+    end
+    sum = (first ? '0 : (FrameLenBits + 1)'(frame_len_q)) + (FrameLenBits + 1)'(in_beat_i.bytes);
+    frame_len_cur = sum[FrameLenBits] ? frame_len_t'(MaxFrameLen) : sum[FrameLenBits-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_count  <= '0;
+      frame_len_q <= '0;
+      front_q     <= '0;
+      port_q      <= '0;
+    end else if (accept) begin
+      if (beat_index != '1) begin
+        beat_count <= beat_index + 1'b1;
+      end
+      frame_len_q <= frame_len_cur;
+      if (first) begin
+        front_q <= front_cur;
+        port_q  <= in_beat_i.port;
+      end
+    end
+  end
+
+  // BYTE ENABLES OF THE ACCUMULATORS
+  function automatic logic [BeatBytes-1:0] range_mask(logic [BeatIndexBits-1:0] index,
+                                                      logic [17:0] low, logic [17:0] high,
+                                                      logic [BeatBytes-1:0] valid);
+    logic [BeatBytes-1:0] mask;
+    logic [         17:0] offset;
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      offset  = 18'({index, 5'(i)});
+      mask[i] = valid[i] && offset >= low && offset < high;
+    end
+    return mask;
+  endfunction
+
+  ranges_t                 ranges_q;
+  logic    [BeatBytes-1:0] ip_mask;
+  logic    [BeatBytes-1:0] addr_mask;
+  logic    [BeatBytes-1:0] l4_mask;
+
+  always_ff @(posedge clk_i) begin
+    if (accept && first) begin
+      ranges_q <= front_ranges(front_cur);
+    end
+  end
+
+  // The first beat holds no transport byte, and its other ranges start at one of three
+  // offsets and run past its end, so its enables need no adder.
+  always_comb begin
+    logic [BeatBytes-1:0] from_l3;
+    logic [BeatBytes-1:0] from_addr;
+    logic [BeatBytes-1:0] past_addr;
+    from_l3   = '1 << front_cur.l3_offset;
+    from_addr = '1 << (6'(front_cur.l3_offset) + ((front_cur.net == NET_IPV4) ? 6'd12 : 6'd8));
+    past_addr = '1 << (6'(front_cur.l3_offset) + 6'd20);
+    if (!first) begin
+      ip_mask = range_mask(beat_index, 18'(ranges_q.ip_low), 18'(ranges_q.ip_high), byte_valid);
+      addr_mask =
+          range_mask(beat_index, 18'(ranges_q.addr_low), 18'(ranges_q.addr_high), byte_valid);
+      l4_mask = range_mask(beat_index, 18'(ranges_q.l4_low), ranges_q.l4_high, byte_valid);
+    end else begin
+      ip_mask   = (front_cur.net == NET_IPV4) ? byte_valid & from_l3 : '0;
+      addr_mask = '0;
+      if (front_cur.net == NET_IPV4) begin
+        addr_mask = byte_valid & from_addr & ~past_addr;
+      end else if (front_cur.net == NET_IPV6) begin
+        addr_mask = byte_valid & from_addr;
+      end
+      l4_mask = '0;
+    end
+  end
+
+  // CHECKSUMS AND FCS
+  logic        crc_valid;
+  logic [31:0] crc;
+  logic        ip_sum_valid;
+  logic [15:0] ip_sum;
+  logic        addr_sum_valid;
+  logic [15:0] addr_sum;
+  logic        l4_sum_valid;
+  logic [15:0] l4_sum;
+
+  flt_crc #(
+      .POLY      (32'h04C11DB7),
+      .DATA_BYTES(BeatBytes)
+  ) u_fcs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (accept),
+      .in_first_i (first),
+      .in_last_i  (last),
+      .in_data_i  (in_beat_i.data),
+      .in_bytes_i (in_beat_i.bytes),
+      .out_valid_o(crc_valid),
+      .out_crc_o  (crc)
+  );
+
+  flt_csum_acc #(
+      .DATA_BYTES(BeatBytes)
+  ) u_ip_sum (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (accept),
+      .in_first_i (first),
+      .in_last_i  (last),
+      .in_data_i  (in_beat_i.data),
+      .in_mask_i  (ip_mask),
+      .out_valid_o(ip_sum_valid),
+      .out_sum_o  (ip_sum)
+  );
+
+  flt_csum_acc #(
+      .DATA_BYTES(BeatBytes)
+  ) u_addr_sum (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (accept),
+      .in_first_i (first),
+      .in_last_i  (last),
+      .in_data_i  (in_beat_i.data),
+      .in_mask_i  (addr_mask),
+      .out_valid_o(addr_sum_valid),
+      .out_sum_o  (addr_sum)
+  );
+
+  flt_csum_acc #(
+      .DATA_BYTES(BeatBytes)
+  ) u_l4_sum (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (accept),
+      .in_first_i (first),
+      .in_last_i  (last),
+      .in_data_i  (in_beat_i.data),
+      .in_mask_i  (l4_mask),
+      .out_valid_o(l4_sum_valid),
+      .out_sum_o  (l4_sum)
+  );
+
+  // BEATS TO THE WRITER
+  wr_beat_t out_next;
+
+  // The IP length is compared with a limit per VLAN count rather than summed with the offset.
+  always_comb begin
+    logic [16:0] small_limit;
+    logic [16:0] medium_limit;
+    small_limit   = 17'(PoolBytes[0] - FcsBytes) - 17'(front_cur.l3_offset);
+    medium_limit  = 17'(PoolBytes[1] - FcsBytes) - 17'(front_cur.l3_offset);
+    out_next.beat = in_beat_i;
+    out_next.pool = pool_t'(1);
+    if (!first) begin
+      out_next.pool = '0;
+    end else if (front_cur.net != NET_OTHER && front_cur.ip_valid) begin
+      if (front_cur.ip_len <= small_limit) begin
+        out_next.pool = pool_t'(0);
+      end else if (front_cur.ip_len <= medium_limit) begin
+        out_next.pool = pool_t'(1);
+      end else begin
+        out_next.pool = pool_t'(2);
+      end
+    end
+  end
+
+  flt_skid #(
+      .T(wr_beat_t)
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i && hdr_room && verdict_room && !first_held),
+      .in_ready_o (skid_ready),
+      .in_data_i  (out_next),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_beat_o)
+  );
+
+  // HEADER WINDOW
+  // The first eight beats stay here until the next frame starts. Bytes past the end of the
+  // frame read as zero, so a truncated frame parses the same way every time.
+  window_t window_q;
+  l4_hdr_t l4_hdr_q;
+  logic    chain_valid_q;
+  chain_t  chain_q;
+  logic    ext_valid;
+  chain_t  ext_chain;
+  l4_hdr_t ext_l4_hdr;
+
+  always_ff @(posedge clk_i) begin
+    if (accept && first) begin
+      window_q <= '0;
+      window_q[0+:BeatBytes] <= beat_masked;
+    end else if (accept && beat_index < BeatIndexBits'(WindowBeats)) begin
+      window_q[BeatBytes*beat_index[2:0]+:BeatBytes] <= beat_masked;
+    end
+  end
+
+  // The transport header is gathered as it streams past. Chain frames get it from the walk.
+  beat_bytes_t rotated;
+
+  always_comb begin
+    for (int unsigned m = 0; m < BeatBytes; m++) begin
+      rotated[m] = beat_masked[5'(m)+front_q.l4_offset[4:0]];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [3:0] window_beat;
+    if (accept && first) begin
+      l4_hdr_q <= '0;
+    end else if (accept && !front_q.chain) begin
+      for (int unsigned i = 0; i < L4HdrBytes; i++) begin
+        window_beat = 4'((9'(front_q.l4_offset) + 9'(i)) >> 5);
+        if (BeatIndexBits'(window_beat) == beat_index) begin
+          l4_hdr_q[i] <= rotated[i%BeatBytes];
+        end
+      end
+    end else if (ext_valid) begin
+      l4_hdr_q <= ext_l4_hdr;
+    end
+  end
+
+  // SNAPSHOT
+  // A frame is parsed once its header bytes are in, at its last beat or at the eighth beat.
+  logic snap;
+  logic snap_q;
+  logic snap_chain_q;
+  logic snapped_q;
+  logic snap_ready;
+
+  always_comb begin
+    logic [BeatIndexBits+5:0] received;
+    received = {(BeatIndexBits + 1)'(beat_index) + 1'b1, 5'b00000};
+    snap_ready = last || (beat_index != '0 && (beat_index >= BeatIndexBits'(WindowBeats - 1) ||
+        (!front_cur.chain && received >= (BeatIndexBits + 6)'(front_cur.hdr_need))));
+    snap = accept && (first || !snapped_q) && snap_ready;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snapped_q     <= 1'b0;
+      snap_q        <= 1'b0;
+      snap_chain_q  <= 1'b0;
+      hold_count    <= '0;
+      chain_valid_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        snapped_q <= (first ? 1'b0 : snapped_q) || snap;
+      end
+      snap_q <= snap && !front_cur.chain;
+      snap_chain_q <= snap && front_cur.chain;
+      if (snap && front_cur.chain) begin
+        hold_count <= 3'(ChainHold);
+      end else if (hold_count != '0) begin
+        hold_count <= hold_count - 1'b1;
+      end
+      chain_valid_q <= ext_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ext_valid) begin
+      chain_q <= ext_chain;
+    end
+  end
+
+  flt_rx_parse_ext u_ext (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (snap_chain_q),
+      .window_i     (window_q),
+      .l3_offset_i  (front_q.l3_offset),
+      .next_header_i(front_q.proto),
+      .valid_o      (ext_valid),
+      .chain_o      (ext_chain),
+      .l4_hdr_o     (ext_l4_hdr)
+  );
+
+  // DESCRIPTOR
+  logic                         ctx_valid;
+  ctx_t                         ctx;
+  logic                         desc_valid;
+  hdr_desc_t                    desc;
+  logic                         hdr_push_ready;
+  logic      [HdrCountBits-1:0] hdr_count;
+
+  flt_rx_parse_hdr u_hdr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (snap_q || chain_valid_q),
+      .port_i     (port_q),
+      .front_i    (front_q),
+      .head_i     (window_q[0+:HeadBytes]),
+      .l4_hdr_i   (l4_hdr_q),
+      .chain_i    (chain_valid_q),
+      .chain_res_i(chain_q),
+      .ctx_valid_o(ctx_valid),
+      .ctx_o      (ctx),
+      .hdr_valid_o(desc_valid),
+      .hdr_o      (desc)
+  );
+
+  flt_fifo #(
+      .T    (hdr_desc_t),
+      .DEPTH(HdrDepth)
+  ) u_hdr_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (desc_valid),
+      .in_ready_o (hdr_push_ready),
+      .in_data_i  (desc),
+      .out_valid_o(hdr_valid_o),
+      .out_ready_i(hdr_ready_i),
+      .out_data_o (hdr_o),
+      .count_o    (hdr_count)
+  );
+
+  // VERDICT PIPELINE
+  // Frame length and MAC error ride alongside the three accumulator stages.
+  typedef struct packed {
+    frame_len_t frame_len;
+    logic       mac_error;
+  } tail_t;
+
+  typedef struct packed {
+    tail_t       tail;
+    logic [31:0] crc;
+    logic [15:0] ip_sum;
+    logic [15:0] addr_sum;
+    logic [15:0] l4_sum;
+  } sums_t;
+
+  logic  [2:0] tail_valid_q;
+  tail_t       tail_q       [3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_valid_q <= '0;
+    end else begin
+      tail_valid_q <= {tail_valid_q[1:0], accept && last};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && last) begin
+      tail_q[0] <= '{frame_len: frame_len_cur, mac_error: in_beat_i.error};
+    end
+    tail_q[1] <= tail_q[0];
+    tail_q[2] <= tail_q[1];
+  end
+
+  logic                    ctx_out_valid;
+  ctx_t                    ctx_out;
+  logic                    ctx_push_ready;
+  logic                    ctx_pop;
+  logic [CtxCountBits-1:0] ctx_count;
+
+  flt_fifo #(
+      .T    (ctx_t),
+      .DEPTH(CtxDepth)
+  ) u_ctx_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ctx_valid),
+      .in_ready_o (ctx_push_ready),
+      .in_data_i  (ctx),
+      .out_valid_o(ctx_out_valid),
+      .out_ready_i(ctx_pop),
+      .out_data_o (ctx_out),
+      .count_o    (ctx_count)
+  );
+
+  // A chain frame may end before its context is ready. Its sums wait here, and the input
+  // hold keeps the next frame's sums from arriving meanwhile.
+  logic  pending_q;
+  sums_t pending_sums_q;
+  sums_t sums_now;
+  sums_t sums;
+  logic  sums_valid;
+
+  assign sums_now = '{
+          tail: tail_q[2],
+          crc: crc,
+          ip_sum: ip_sum,
+          addr_sum: addr_sum,
+          l4_sum: l4_sum
+      };
+  assign sums_valid = tail_valid_q[2] || pending_q;
+  assign sums = pending_q ? pending_sums_q : sums_now;
+  assign ctx_pop = sums_valid && ctx_out_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= sums_valid && !ctx_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tail_valid_q[2] && !ctx_out_valid) begin
+      pending_sums_q <= sums_now;
+    end
+  end
+
+  // Sums of three 16-bit terms are one's-complement zero exactly at these values.
+  function automatic logic ones_zero(logic [17:0] total);
+    return total == 18'h0FFFF || total == 18'h1FFFE || total == 18'h2FFFD;
+  endfunction
+
+  verdict_t verdict_next;
+
+  always_comb begin
+    logic [16:0] adjusted;
+    logic [17:0] check;
+    verdict_next = '0;
+    verdict_next.frame_len = sums.tail.frame_len;
+    verdict_next.mac_error = sums.tail.mac_error;
+    verdict_next.fcs_ok = sums.crc == CrcResidue;
+    verdict_next.ip_csum_ok = !ctx_out.ipv4_check || sums.ip_sum == 16'hFFFF;
+    adjusted = 17'(sums.l4_sum) + 17'(ctx_out.ext_neg);
+    if (ctx_out.l4_sum_used) begin
+      verdict_next.l4_sum = ctx_out.chain ? fold17(adjusted) : sums.l4_sum;
+    end
+    check = 18'(sums.l4_sum) + 18'(sums.addr_sum) + 18'(ctx_out.pseudo_sum);
+    verdict_next.l4_csum_ok = !ctx_out.l4_check || ones_zero(check);
+    verdict_next.len_ok = sums.tail.frame_len >= frame_len_t'(MinFrameBytes) &&
+        (!ctx_out.ip_frame || 18'(sums.tail.frame_len) >= ctx_out.need_len);
+    verdict_next.truncated = sums.tail.frame_len < frame_len_t'(ctx_out.hdr_end) + frame_len_t'(FcsBytes);
+  end
+
+  logic                        verdict_push_ready;
+  logic [VerdictCountBits-1:0] verdict_count;
+
+  flt_fifo #(
+      .T    (verdict_t),
+      .DEPTH(VerdictDepth)
+  ) u_verdict_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ctx_pop),
+      .in_ready_o (verdict_push_ready),
+      .in_data_i  (verdict_next),
+      .out_valid_o(verdict_valid_o),
+      .out_ready_i(verdict_ready_i),
+      .out_data_o (verdict_o),
+      .count_o    (verdict_count)
+  );
+
+  // ROOM DOWNSTREAM
+  // Ready is held back while the frames already in the pipeline could fill a queue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_room     <= 1'b0;
+      verdict_room <= 1'b0;
+    end else begin
+      hdr_room <= 32'(hdr_count) + 32'(desc_valid) + HdrInFlight < HdrDepth;
+      verdict_room <= 32'(verdict_count) + 32'(ctx_pop) + VerdictInFlight < VerdictDepth;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_known_control :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {in_ready_o, out_valid_o, hdr_valid_o, verdict_valid_o}
+  ))
+  else $error("flt_rx_parse: unknown control output");
+
+  a_in_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_beat_o
+  ))
+  else $error("flt_rx_parse: output beat changed while stalled");
+
+  a_hdr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hdr_valid_o && !hdr_ready_i |=> hdr_valid_o && $stable(
+      hdr_o
+  ))
+  else $error("flt_rx_parse: descriptor changed while stalled");
+
+  a_verdict_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    verdict_valid_o && !verdict_ready_i |=> verdict_valid_o && $stable(
+      verdict_o
+  ))
+  else $error("flt_rx_parse: verdict changed while stalled");
+
+  a_hdr_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid |-> hdr_push_ready)
+  else $error("flt_rx_parse: descriptor queue overflow");
+
+  a_verdict_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_pop |-> verdict_push_ready)
+  else $error("flt_rx_parse: verdict queue overflow");
+
+  a_ctx_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctx_valid |-> ctx_push_ready && 32'(ctx_count) < CtxDepth)
+  else $error("flt_rx_parse: context queue overflow");
+
+  a_sums_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    crc_valid == tail_valid_q[2] && ip_sum_valid == tail_valid_q[2] &&
+    addr_sum_valid == tail_valid_q[2] && l4_sum_valid == tail_valid_q[2])
+  else $error("flt_rx_parse: accumulators out of step with the frame tail");
+
+  a_one_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> !tail_valid_q[2])
+  else $error("flt_rx_parse: second frame ended while a verdict was pending");
+
+  a_desc_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(snap_q && chain_valid_q))
+  else $error("flt_rx_parse: descriptor stage taken twice");
+
+  a_hold_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_count != '0 |-> !(accept && first))
+  else $error("flt_rx_parse: beat accepted during the extension header walk");
+
+  a_port_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept |-> 32'(in_beat_i.port) < CFG.num_ports)
+  else $error("flt_rx_parse: port %0d outside the build", in_beat_i.port);
+
+  a_full_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept |-> in_beat_i.bytes != '0 && in_beat_i.bytes <= 6'(BeatBytes) &&
+    (last || in_beat_i.bytes == 6'(BeatBytes)))
+  else $error("flt_rx_parse: beat with %0d bytes", in_beat_i.bytes);
+`endif
+
+endmodule

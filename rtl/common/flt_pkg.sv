@@ -370,6 +370,8 @@ package flt_pkg;
     seq_t       end_seq;     // stream position after the last byte
   } place_job_t;
 
+  localparam int unsigned AckSackBlocks = 3;
+
   typedef struct packed {
     conn_ref_t   conn;
     seq_t        ack;        // requested ACK number
@@ -378,6 +380,9 @@ package flt_pkg;
     logic        ts_valid;
     logic [31:0] ts_val;
     logic [31:0] ts_ecr;
+    seq_t        seq;        // snd_nxt
+    logic [1:0]  sack_count;  // 0 to 3
+    sack_block_t [AckSackBlocks-1:0] sack;  // block 0 first on the wire
   } ack_req_t;
 
   // HOST RINGS
@@ -447,6 +452,31 @@ package flt_pkg;
     EG_NEW  = 2'd2,
     EG_PASS = 2'd3
   } egress_class_e;
+
+  // ACK GENERATOR PORTS
+  // Header template of one connection, as installed. Byte 0 on the wire is
+  // the top byte of each field. IPv4 addresses sit in bits [31:0].
+  typedef struct packed {
+    gen_t          gen;
+    port_t         port;
+    logic [47:0]   peer_mac;
+    logic [47:0]   local_mac;
+    logic [1:0]    vlan_count;     // 0 to 2
+    logic [15:0]   outer_tpid;
+    logic [15:0]   outer_tci;
+    logic [15:0]   inner_tpid;
+    logic [15:0]   inner_tci;
+    logic          ipv6;
+    logic [7:0]    hop_limit;      // IPv4 TTL or IPv6 hop limit
+    logic [7:0]    traffic_class;  // IPv4 TOS or IPv6 traffic class
+    logic [19:0]   flow_label;
+    logic [127:0]  remote_addr;
+    logic [127:0]  local_addr;
+    logic [15:0]   remote_port;
+    logic [15:0]   local_port;
+    logic          ts_on;
+    logic          sack_ok;
+  } ack_template_t;
 
   // BUFFER MANAGER PORTS
   // Default request and response types of flt_bufmgr
@@ -650,5 +680,156 @@ package flt_pkg;
     tuple_t     tuple;
     conn_ref_t  conn;  // not used by a delete
   } lookup_cmd_t;
+
+  // CONNECTION PIPELINE PORTS
+  // Connection state, eight SECDED lanes with lane 0 in bits [63:0]
+  typedef struct packed {
+    logic       installed;
+    logic       ts_on;
+    logic       sack_ok;
+    logic       ack_owed;  // one full-sized segment not yet acknowledged
+    logic       fin_seen;
+    logic       rst_seen;
+    logic       paused;    // placement error, waiting for a resume
+    logic [4:0] spare;
+  } conn_flags_t;
+
+  typedef struct packed {
+    logic [18:0] spare;          // bit 511 stays zero for the exception record's phase bit
+    logic [4:0]  rcv_ring_log2;
+    logic [3:0]  rcv_wscale;
+    logic [3:0]  snd_wscale;
+    seq_t        send_tail;
+    seq_t        rcv_limit;      // receive credit plus ring bytes
+    seq_t        last_ack;       // ACK number of the last immediate request
+    logic [31:0] cwnd;
+    logic [31:0] ssthresh;
+    seq_t        irs;
+    seq_t        iss;
+    logic [31:0] ts_recent;
+    logic [31:0] ts_offset;
+    logic [31:0] expected_word;  // fourth TCP header word with PSH clear
+    logic [31:0] snd_wnd;        // peer window in bytes, scaled
+    seq_t        snd_nxt;
+    seq_t        snd_una;
+    conn_flags_t flags;
+    gen_t        gen;
+    logic [15:0] mss;
+    seq_t        rcv_nxt;
+  } conn_state_t;
+
+  localparam int unsigned ConnStateLanes = 8;
+
+  // Other events: placement and read failures carry the rollback point in
+  // seq, credits carry the new receive credit.
+  typedef struct packed {
+    event_kind_e kind;
+    conn_ref_t   conn;
+    seq_t        seq;
+  } conn_other_t;
+
+  typedef enum logic [3:0] {
+    DEC_COMPLETE   = 4'd0,  // in-order data accepted
+    DEC_ACK        = 4'd1,  // pure ACK accepted
+    DEC_REJECT     = 4'd2,  // failed check or no buffer
+    DEC_PAWS       = 4'd3,  // old timestamp, or none on a timestamp connection
+    DEC_EXCEPTION  = 4'd4,  // posted to the exception queue
+    DEC_EXC_DROP   = 4'd5,  // no exception credit
+    DEC_STALE      = 4'd6,
+    DEC_QUARANTINE = 4'd7,
+    DEC_STOPPED    = 4'd8,  // after FIN or RST, or paused
+    DEC_ROLLBACK   = 4'd9,
+    DEC_CREDIT     = 4'd10
+  } conn_outcome_e;
+
+  typedef struct packed {
+    event_kind_e   kind;
+    conn_ref_t     conn;
+    conn_outcome_e outcome;
+    seq_t          seq;
+    seq_t          end_seq;
+    seq_t          rcv_nxt;         // after the event
+    seq_t          snd_una;         // after the event
+    logic [7:0]    payload_offset;
+    frame_len_t    payload_len;
+    alloc_result_t buffer;
+  } conn_decision_t;
+
+  typedef struct packed {
+    buf_ref_t buffer;
+    logic     keep;  // placed or posted, otherwise free it
+  } conn_buf_t;
+
+  typedef enum logic [2:0] {
+    EXC_RST          = 3'd1,
+    EXC_FIN          = 3'd2,
+    EXC_SYN          = 3'd3,
+    EXC_URG          = 3'd4,
+    EXC_UNCLASSIFIED = 3'd5,
+    EXC_QUARANTINE   = 3'd6
+  } exc_reason_e;
+
+  typedef struct packed {
+    exc_reason_e reason;
+    conn_ref_t   conn;
+    port_t       port;
+    logic        has_frame;
+    buf_ref_t    buffer;
+    frame_len_t  frame_len;   // as received, FCS included
+    logic        ip_csum_ok;
+    logic        l4_csum_ok;
+    logic        len_ok;
+    conn_state_t state;       // as the event found it
+  } conn_exception_t;
+
+  // Connection block fields the pipeline keeps
+  typedef struct packed {
+    logic        ts_on;
+    logic        sack_ok;
+    seq_t        irs;
+    seq_t        iss;
+    seq_t        rcv_nxt;
+    seq_t        snd_una;
+    seq_t        snd_nxt;
+    logic [31:0] snd_wnd;
+    logic [3:0]  snd_wscale;
+    logic [3:0]  rcv_wscale;
+    logic [15:0] mss;
+    logic [31:0] ts_recent;
+    logic [31:0] ts_offset;
+    logic [31:0] cwnd;
+    logic [31:0] ssthresh;
+    logic [4:0]  rcv_ring_log2;
+    seq_t        send_tail;
+    seq_t        rcv_credit;
+  } conn_block_t;
+
+  typedef enum logic [2:0] {
+    CMD_INSTALL  = 3'd1,
+    CMD_MODIFY   = 3'd2,
+    CMD_RETRIEVE = 3'd3,
+    CMD_ABORT    = 3'd4
+  } conn_cmd_op_e;
+
+  typedef enum logic [2:0] {
+    CMD_OK       = 3'd0,
+    CMD_BAD_CONN = 3'd1
+  } conn_cmd_status_e;
+
+  typedef struct packed {
+    conn_cmd_op_e op;
+    conn_id_t     id;
+    logic         resume;  // modify mask bit 0
+    conn_block_t  block;
+  } conn_cmd_t;
+
+  typedef struct packed {
+    conn_cmd_op_e     op;
+    conn_id_t         id;
+    conn_cmd_status_e status;
+    gen_t             gen;          // after the command
+    logic             quarantined;
+    conn_state_t      state;        // after the command, as read for a retrieve
+  } conn_cmd_rsp_t;
 
 endpackage

@@ -1,0 +1,497 @@
+ACK generator
+=============
+
+``flt_ackgen`` turns ACK requests into pure ACK frames for the egress ACK
+class. It owns the header template of every connection, so a request only has
+to carry the fields that change from one ACK to the next. The frame is built
+in a fixed pipeline that computes the IPv4 header checksum and the TCP
+checksum in hardware and writes the whole frame into a small frame queue,
+from which it leaves as contiguous 32-byte beats. Requests for a connection
+that already has a request waiting are merged into it.
+
+The file list is ``rtl/tx/flt_ackgen.f``. It holds ``flt_ackgen`` (template
+RAM, read arbitration, credits and the output), ``flt_ackgen_queue`` (the
+waiting requests) and ``flt_ackgen_frame`` (fields, checksums and frame
+assembly).
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``. Each valid/ready pair follows the
+AXI4-Stream rules: a transfer happens in a cycle where both are high, and a
+source keeps valid and data stable until the transfer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 26 42
+
+   * - signal
+     - dir
+     - type
+     - meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - 533 MHz clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``req_valid_i``
+     - in
+     - logic
+     - ACK request offered
+   * - ``req_ready_o``
+     - out
+     - logic
+     - request taken, a flop
+   * - ``req_i``
+     - in
+     - ``flt_pkg::ack_req_t``
+     - request fields
+   * - ``tpl_wr_valid_i``
+     - in
+     - logic
+     - template write offered
+   * - ``tpl_wr_ready_o``
+     - out
+     - logic
+     - high whenever the unit is out of reset
+   * - ``tpl_wr_conn_i``
+     - in
+     - ``flt_pkg::conn_id_t``
+     - connection number
+   * - ``tpl_wr_data_i``
+     - in
+     - ``flt_pkg::ack_template_t``
+     - the whole template, generation included
+   * - ``tpl_rd_valid_i``
+     - in
+     - logic
+     - template read offered
+   * - ``tpl_rd_ready_o``
+     - out
+     - logic
+     - read taken, see `Template port`_
+   * - ``tpl_rd_conn_i``
+     - in
+     - ``flt_pkg::conn_id_t``
+     - connection number
+   * - ``tpl_rd_rsp_valid_o``
+     - out
+     - logic
+     - read response, two cycles after the read was taken
+   * - ``tpl_rd_rsp_data_o``
+     - out
+     - ``flt_pkg::ack_template_t``
+     - template, valid only while ``tpl_rd_rsp_valid_o`` is high
+   * - ``out_valid_o``
+     - out
+     - logic
+     - frame beat valid
+   * - ``out_ready_i``
+     - in
+     - logic
+     - beat taken
+   * - ``out_beat_o``
+     - out
+     - ``flt_pkg::beat_t``
+     - frame beat without FCS
+   * - ``sent_o``
+     - out
+     - logic
+     - one-cycle pulse per frame, the cycle after its first beat is taken
+       (feeds ``TX_ACKS``)
+   * - ``stale_o``
+     - out
+     - logic
+     - one-cycle pulse per request dropped for its generation (feeds
+       ``STALE_GEN``)
+   * - ``coalesced_o``
+     - out
+     - logic
+     - one-cycle pulse per waiting request replaced by a newer one
+
+The parameters are ``CFG`` (the template RAM has ``CFG.conn_count`` words)
+and ``QUEUE_DEPTH``, the number of waiting requests (16, a power of two).
+Connection numbers must be below ``CFG.conn_count``.
+
+Header template
+---------------
+
+A template is one ``flt_pkg::ack_template_t`` word, 495 bits, written whole
+by the install command. The fields are copied from the connection block.
+Multi-byte fields are in network order, so the top byte of a field is the
+first on the wire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - field
+     - block bytes
+     - use
+   * - ``gen``
+     - none
+     - generation of the installed connection, compared with every request
+   * - ``port``
+     - 36
+     - MAC port, copied to every beat of the frame
+   * - ``peer_mac``, ``local_mac``
+     - 40 to 51
+     - destination and source MAC addresses
+   * - ``vlan_count``
+     - 37 [4:3]
+     - number of VLAN tags, 0 to 2
+   * - ``outer_tpid``, ``outer_tci``
+     - 52 to 53, 38 to 39
+     - first tag, sent when ``vlan_count`` is 1 or 2
+   * - ``inner_tpid``, ``inner_tci``
+     - 54 to 57
+     - second tag, sent when ``vlan_count`` is 2
+   * - ``ipv6``
+     - 37 [0]
+     - IPv6 when set, otherwise IPv4
+   * - ``hop_limit``
+     - 58
+     - IPv4 TTL or IPv6 hop limit
+   * - ``traffic_class``
+     - 59
+     - IPv4 TOS byte or IPv6 traffic class
+   * - ``flow_label``
+     - 60 to 63
+     - IPv6 flow label, unused for IPv4
+   * - ``remote_addr``, ``local_addr``
+     - 0 to 31
+     - destination and source IP addresses. An IPv4 address sits in bits
+       [31:0], and the upper 96 bits are ignored.
+   * - ``remote_port``, ``local_port``
+     - 32 to 35
+     - destination and source TCP ports
+   * - ``ts_on``
+     - 37 [1]
+     - every ACK of the connection carries the timestamps option
+   * - ``sack_ok``
+     - 37 [2]
+     - the peer permitted SACK, so SACK blocks of a request are sent
+
+ACK request
+-----------
+
+The request is ``flt_pkg::ack_req_t``. The generator uses the fields below.
+``immediate`` and ``ts_valid`` are not used. Every request is sent as soon as
+the pipeline can take it, because the delayed-ACK decision is made before the
+request is issued. Whether the timestamps option is sent depends only on the
+template, since RFC 7323 requires it on every segment once it is negotiated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - use
+   * - ``conn``
+     - connection number and the generation it was issued under
+   * - ``seq``
+     - sequence number (snd_nxt)
+   * - ``ack``
+     - ACK number, the confirmed pointer as the requester computed it
+   * - ``window``
+     - window field, already scaled
+   * - ``ts_val``, ``ts_ecr``
+     - TSval and TSecr, used when the template has ``ts_on``
+   * - ``sack_count``
+     - SACK blocks to send, 0 to 3, used when the template has ``sack_ok``
+   * - ``sack[0..2]``
+     - left and right edges, block 0 first on the wire
+
+Frame format
+------------
+
+Every frame is a pure ACK without FCS and without padding. The egress pads
+it to 60 bytes and appends the FCS.
+
+* Ethernet: ``peer_mac``, ``local_mac``, the tags in order, then type
+  0x0800 or 0x86DD.
+* IPv4: version 4, IHL 5, TOS, total length, ID 0, flags with DF set and
+  offset 0, TTL, protocol 6, header checksum, ``local_addr``, ``remote_addr``.
+* IPv6: version 6, traffic class, flow label, payload length (the TCP
+  length), next header 6, hop limit, ``local_addr``, ``remote_addr``.
+* TCP: ``local_port``, ``remote_port``, ``seq``, ``ack``, data offset, flags
+  0x10 (ACK and nothing else), ``window``, checksum, urgent pointer 0, then
+  the options.
+* Options: with ``ts_on``, NOP, NOP, kind 8, length 10, TSval, TSecr. Then,
+  with ``sack_ok`` and a nonzero ``sack_count`` n, NOP, NOP, kind 5, length
+  2 + 8n and the n blocks. No other option and no end-of-list byte is sent.
+
+Both checksums are the one's complement of the one's-complement sum. The TCP
+sum covers the pseudo-header of RFC 9293 section 3.1 for IPv4 or of RFC 8200
+section 8.1 for IPv6 and the whole TCP header.
+
+.. list-table:: Frame length in bytes
+   :header-rows: 1
+   :widths: 40 60
+
+   * - part
+     - bytes
+   * - Ethernet header
+     - 14, plus 4 per tag
+   * - IP header
+     - 20 for IPv4, 40 for IPv6
+   * - TCP header
+     - 20, plus 12 with timestamps, plus 4 + 8n with n SACK blocks
+
+Frames are 54 to 122 bytes, that is two to four beats. Every beat but the
+last carries 32 bytes, ``first`` and ``last`` mark the ends, ``error`` is 0
+and ``port`` is the template's port. Bytes above ``bytes`` in the last beat
+are zero. Once the first beat of a frame is valid, ``out_valid_o`` stays high
+until its last beat is taken, as the egress requires.
+
+Request queue
+-------------
+
+A taken request passes a skid register and then enters a queue of 16
+entries. Each entry holds one request, and the queue keeps at most one entry
+per connection number. The arriving request is compared with all entries at
+once. When an entry of the same connection is waiting, the new request
+overwrites it in place, whatever either generation is, and ``coalesced_o``
+pulses. The entry keeps its place in the queue. Otherwise the request is
+appended. Requests leave the queue in order.
+
+Note that an entry leaves the queue in the cycle its template read is issued.
+A request that arrives in that same cycle for the same connection is not
+merged into it but appended, so both are sent. A request already past the
+queue is never replaced.
+
+``req_ready_o`` is the registered ready of the skid register, which holds two
+requests. It falls only when the queue is full and the skid register has
+filled behind it.
+
+Generation check
+----------------
+
+The generation of the request is compared with the one stored in the
+template. When they differ, the request is dropped, no frame is sent, and
+``stale_o`` pulses once. A request that is issued in the same cycle as a
+template write of its connection reads the old template, and a request
+issued in any later cycle reads the new one.
+
+The template is the only place the unit learns a generation from. Retrieve
+and abort must therefore write the template again with the advanced
+generation, because a late request of the removed connection would otherwise
+still match and be sent.
+
+Template port
+-------------
+
+The template RAM is an ``flt_ram_1r1w`` of ``CFG.conn_count`` words of 495
+bits. Its write port belongs to the template write, which is never refused
+outside reset. Its read port is shared by ACK issue and the template read
+port that the transmit segmentation unit uses.
+
+The two users share the read port round robin. When both want a read in one
+cycle, the one that did not win the last grant wins. ACK issue only wants a
+read when a request waits and a frame credit is free. ``tpl_rd_ready_o``
+depends on registered state only, not on ``tpl_rd_valid_i``. A source that
+holds a read valid is therefore served within two cycles, and ACK issue gets
+at least every second cycle, which is more than the output can use.
+
+A read taken in cycle t gives its response in cycle t+2, in request order,
+with no backpressure. The response sits in the register that also feeds the
+ACK pipeline, so it must be captured in that cycle. A read and a write of the
+same connection in one cycle return the old template.
+
+Pipeline and timing
+-------------------
+
+We issue a request into the pipeline only when one of four frame credits is
+free. A credit returns when the last beat of a frame leaves the frame queue or
+when a request is dropped as stale, so the pipeline never stalls and needs no
+enable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - cycle
+     - work
+   * - t
+     - the queue head wins the read port, RAM read
+   * - t+1
+     - template word out of the RAM
+   * - t+2
+     - generation check, header fields, option layout, and carry-save trees
+       that reduce the 48 words of the TCP sum and the 10 words of the IPv4
+       sum to two vectors each
+   * - t+3
+     - one 24-bit carry-propagate add per sum
+   * - t+4
+     - fold to 16 bits with the end-around carry selected rather than added,
+       invert, insert both checksums, join the IP and TCP headers
+   * - t+5
+     - place the IP header at byte 14, 18 or 22 and write the frame queue
+   * - t+6
+     - first beat into the output register
+   * - t+7
+     - first beat on ``out_valid_o``
+
+No stage has more than one carry-propagate add. The widest sum is 48 words of
+16 bits, below 2^22, so 24 bits never overflow and the fold needs only one
+16-bit add.
+
+.. list-table:: Latency with an idle unit and ``out_ready_i`` high
+   :header-rows: 1
+   :widths: 60 40
+
+   * - from
+     - cycles
+   * - request taken to first beat valid
+     - 9
+   * - template read taken to response
+     - 2
+   * - request taken to ``stale_o`` for a stale request
+     - 5
+
+Throughput
+----------
+
+The generator sends one frame per beat of frame length, with no idle cycle
+between frames, also while the template read port asks for a read in every
+cycle. Four credits cover the loop from issue to the last beat of a two-beat
+frame. The requirement is one ACK for every two received frames at 64 bytes,
+about 74 M/s or one ACK per 7.2 cycles.
+
+.. list-table:: Measured with back-to-back requests and ``out_ready_i`` high
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - frame
+     - beats
+     - cycles per ACK
+     - ACKs per second
+   * - IPv4 without options (54 bytes)
+     - 2
+     - 2.00
+     - 267 M
+   * - IPv4 with timestamps (66 bytes)
+     - 3
+     - 3.00
+     - 178 M
+   * - IPv4 with timestamps, template reads in every cycle
+     - 3
+     - 3.00
+     - 178 M
+   * - IPv6, two tags, timestamps and three SACK blocks (122 bytes)
+     - 4
+     - 4.00
+     - 133 M
+
+Requests are taken at one per cycle while the queue has room.
+
+Reset
+-----
+
+Reset clears the queue, the pipeline, the credits, the frame queue and the
+output register, so every waiting request and every frame in flight is lost.
+A frame that was partly sent ends without its last beat, and the egress is
+reset with the unit. The template RAM is not reset and keeps its contents.
+``req_ready_o``, ``tpl_wr_ready_o``, ``tpl_rd_ready_o`` and ``out_valid_o`` are
+low while ``rst_ni`` is low and in the first cycle after it, so a transfer
+offered in that cycle is taken in the next one.
+
+Assertions
+----------
+
+The unit asserts that requests and template reads stay stable while they wait,
+that the output beat stays stable while stalled, that no frame has a gap,
+that ``first`` and ``last`` frame every frame with full beats in between, that
+the frame queue never overflows, that the credit count stays in range, that
+only one user wins the read port, that connection numbers are in range, that
+templates have at most two tags, and that no ready or valid is high in reset.
+The queue asserts at most one entry per connection and a count that matches
+its entries.
+
+Verification
+------------
+
+``tb_ackgen`` runs at full size (``BUILD`` = 0, 4,096 connections) and at
+1/16 size (``BUILD`` = 2, 256 connections) on fixed seeds. It starts from
+random state with assertions on. Forty connections with random templates
+receive requests, and eight more are rewritten through the template write
+port during traffic.
+
+Every frame is collected from the output and parsed by a decoder written in
+the testbench. It finds the tags by their TPID, checks every Ethernet, IP and
+TCP field against the template, sums both checksums with the RFC 1071 loop,
+walks the option list and checks its length. The frame must then match a
+request still waiting for its connection, and older waiting requests of that
+connection count as replaced. At the end of each phase, every request must be
+accounted for as a frame, a ``stale_o`` pulse or a ``coalesced_o`` pulse, the
+newest request of every connection must have been sent unless it was stale,
+and ``sent_o`` must have pulsed once per frame. Each template read response is
+compared with the testbench's copy of the template at the time of the read,
+and its cycle with the read cycle plus two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - phase
+     - stimulus
+     - checked
+   * - sweep
+     - 24 templates covering IPv4 and IPv6, 0 to 2 tags, timestamps on and
+       off, SACK permitted or not, each with 0 to 3 SACK blocks requested
+     - every field, both checksums
+   * - latency
+     - one request to an idle unit
+     - 9 cycles to the first beat
+   * - coalescing
+     - output stalled, 8 requests to other connections, then 5 to one
+       connection
+     - exactly 4 replaced, one frame with the newest fields
+   * - stale
+     - a request with a wrong generation, then a reinstall and a request of
+       the old generation followed by one of the new
+     - no frame and one ``stale_o`` each, the new one sent
+   * - carry
+     - 24 requests whose window, and for IPv4 whose source address, are
+       chosen so that both sums carry out of 16 bits when folded
+     - both checksums
+   * - back to back
+     - 2 to 5 requests for one connection in consecutive cycles
+     - the newest is always sent
+   * - random
+     - 4,000 requests, 5 percent stale, random output ready from 30 to 95
+       percent, template reads at up to 50 percent and writes at 10 percent
+       of cycles
+     - all of the above
+   * - reset
+     - reset while a middle beat is on the output, then a request, a read and a
+       write all offered in the first cycle after reset
+     - nothing taken in that cycle, one frame, one response, a clean first
+       beat
+   * - throughput
+     - 200 back-to-back requests for each row of the throughput table
+     - at most one cycle per beat, and at most 7 cycles per ACK
+
+.. list-table:: Results (``scripts/unit_test.sh dv/unit/ackgen``)
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - run
+     - build
+     - result
+   * - seed1, seed2
+     - full size
+     - pass
+   * - seed3
+     - 1/16 size
+     - pass
+
+Each run decodes about 3,300 frames. Before the carry phase was added, a fold
+without its end-around carry passed every other phase, because the random
+sums carry out of 16 bits in well under one frame in a thousand.
+
+The four-port build changes nothing in this unit but the meaning of
+``port``, so it is not run separately.

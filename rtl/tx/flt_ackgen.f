@@ -1,0 +1,3 @@
+rtl/tx/flt_ackgen_queue.sv
+rtl/tx/flt_ackgen_frame.sv
+rtl/tx/flt_ackgen.sv

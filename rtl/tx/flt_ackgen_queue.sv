@@ -1,0 +1,115 @@
+// Waiting ACK requests, one per connection, newest fields kept.
+module flt_ackgen_queue #(
+    parameter int unsigned DEPTH = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic              in_valid_i,
+    output logic              in_ready_o,
+    input  flt_pkg::ack_req_t in_req_i,
+
+    output logic              out_valid_o,
+    input  logic              out_ready_i,
+    output flt_pkg::ack_req_t out_req_o,
+
+    output logic coalesced_o  // a waiting request was replaced
+);
+
+  import flt_pkg::*;
+
+  localparam int unsigned PtrBits = $clog2(DEPTH);
+  localparam int unsigned CountBits = $clog2(DEPTH + 1);
+
+  // INPUT REGISTER
+  logic     arrival_valid;
+  logic     arrival_ready;
+  ack_req_t arrival;
+
+  flt_skid #(
+      .T(ack_req_t)
+  ) u_in_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready_o),
+      .in_data_i  (in_req_i),
+      .out_valid_o(arrival_valid),
+      .out_ready_i(arrival_ready),
+      .out_data_o (arrival)
+  );
+
+  // ENTRIES
+  ack_req_t                 slot_q  [DEPTH];
+  logic     [    DEPTH-1:0] used_q;
+  logic     [  PtrBits-1:0] head_q;
+  logic     [  PtrBits-1:0] tail_q;
+  logic     [CountBits-1:0] count_q;
+  logic     [    DEPTH-1:0] match;
+  logic                     take;
+  logic                     merge;
+  logic                     append;
+  logic                     pop;
+
+  assign out_valid_o   = used_q[head_q];
+  assign out_req_o     = slot_q[head_q];
+  assign pop           = out_valid_o && out_ready_i;
+  assign arrival_ready = count_q != CountBits'(DEPTH);
+  assign take          = arrival_valid && arrival_ready;
+
+  // The head entry leaving in this cycle is not merged into, because its
+  // fields are already on their way to the template read.
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      match[i] = used_q[i] && slot_q[i].conn.id == arrival.conn.id && !(pop && head_q == PtrBits'(i));
+    end
+  end
+
+  assign merge  = take && match != '0;
+  assign append = take && match == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q      <= '0;
+      head_q      <= '0;
+      tail_q      <= '0;
+      count_q     <= '0;
+      coalesced_o <= 1'b0;
+    end else begin
+      if (pop) begin
+        used_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+      if (append) begin
+        used_q[tail_q] <= 1'b1;
+        tail_q <= tail_q + 1'b1;
+      end
+      count_q     <= count_q + CountBits'(append) - CountBits'(pop);
+      coalesced_o <= merge;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if ((merge && match[i]) || (append && tail_q == PtrBits'(i))) slot_q[i] <= arrival;
+    end
+  end
+
+  // ASSERTIONS
+  initial begin
+    assert (DEPTH >= 2 && DEPTH == 2 ** PtrBits)
+    else $fatal(1, "flt_ackgen_queue: DEPTH must be a power of two");
+  end
+
+  one_entry_per_connection :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> $onehot0(match));
+
+  count_matches_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == CountBits'($countones(
+      used_q
+  )));
+
+  entries_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q != '0 |-> used_q[head_q]);
+
+endmodule

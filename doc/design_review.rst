@@ -24,7 +24,8 @@ First review
      - high
      - Every event between read and write-back forwards its updated state, youngest match first. The island
        record and the placement context forward the same way.
-     - Connection pipeline model (``make model``). The flt_conn directed test has not landed.
+     - Connection pipeline model (``make model``, forwarding at distances 2 and 4, and 3 and 5 for
+       odd-cycle updates). The flt_conn directed tests C1 to C3 have not landed.
    * - DR2
      - A 9,018-byte in-order segment is placed cut-through, its early bursts return OKAY, an ACK or
        completion goes out, and then the frame fails its FCS.
@@ -67,7 +68,8 @@ First review
      - high
      - Each job saves the partial CRC it started from. A completing commit makes its end value the
        committed one, and a reject restores the first rejected job's value.
-     - Not landed (the digest engine is not built yet).
+     - Receive message model (``make model``) with the digest position modelled. The digest engine is not
+       built yet.
    * - DR8
      - After a reorder and a drained island the speculative sequence stays behind rcv_nxt, so cut-through
        never resumes, and a late corrupt duplicate can overwrite confirmed bytes.
@@ -102,3 +104,70 @@ First review
      - Multi-buffer releases go through the release walker one list move per buffer, and chains are doubly
        linked.
      - Walker and doubly linked descriptors: bufmgr unit test. Holder lists are not built yet.
+
+Second review
+-------------
+
+A second reading of the plan against the requirements found the cases below. Rows without a landed test say
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - With rcv_nxt at 1000 and an island at 2000-5000, the peer resends 1000-2000 and then a corrupt
+       2000-3000 back to back. The second is speculated before the first commits, the first commit drains
+       the island, and the corrupt burst either overwrites committed bytes or is confirmed by its own OKAY.
+       The model found the same fault without an island, for a retransmission that commits ahead of a live
+       speculative job.
+     - high
+     - A commit that does not land on the oldest live speculative job cancels every speculative job of the
+       connection. Their responses no longer move the written sequence, which falls back to the first
+       cancelled byte.
+     - Receive message model (``make model``, rule SPECULATION_CHAIN). Placement tests P1 to P3 of the
+       receive protocol note have not landed.
+   * - R2
+     - A double-bit error in a row read by an island drain after commit stops the confirmed pointer, the
+       pending ACK never leaves, and the peer's resend lies below rcv_nxt, so the connection hangs.
+     - high
+     - flt_place cancels the connection's jobs and sends a read-failure event with the confirmed pointer,
+       and flt_conn rolls rcv_nxt back to it without a pause.
+     - Receive message model (rule READ_FAIL_ROLLS_BACK). Tests P4 and P5 have not landed.
+   * - R3
+     - After a commit, one burst of a segment returns OKAY and the next SLVERR. rcv_nxt rolls back to the
+       middle of the segment, where no saved CRC value exists, so the digest of the resumed stream is wrong.
+     - medium
+     - Each burst carries its end CRC. An OKAY for committed data, or a commit, stores it as the confirmed
+       digest state, which a rollback restores.
+     - Receive message model (rule DIGEST_WITH_BURST). Test P6 has not landed.
+   * - R4
+     - On a steady stream with 1 us write responses, each new ACK request replaces the pending one before
+       the confirmed pointer reaches it, so no ACK leaves until the peer's window is used up.
+     - high
+     - The gate keeps the oldest requested number as its threshold and the newest as its target. Reaching
+       the threshold sends an ACK for the confirmed pointer, and the target becomes the next threshold.
+     - Receive message model (rule ACK_GATE_THRESHOLD). Test P7 has not landed.
+   * - R5
+     - Two ways of 4,096 single-slot buckets hold 4,096 connections at exactly the 50% load limit of
+       two-choice cuckoo hashing. Some tuple sets then cannot be placed by any sequence of moves, and the
+       32-move limit refuses more, so an install fails with connection numbers free.
+     - high
+     - Each way is 2,048 buckets of two slots, the same storage, with a four-entry stash compared by every
+       lookup. An insert fails only when the path search and the stash are both exhausted.
+     - lookup unit test: fills to 4,096 entries on several seeds and a clustered tuple set without a failure;
+       forced 33- and 34-move paths go to the stash.
+   * - R6
+     - In the four-port build each port FIFO gathered a whole frame before the shared pipeline saw it. An
+       in-order 1,518-byte frame then needs 48 more cycles after its last beat at the port, so the budget
+       reaches about 100 cycles against 64, and a 9,018-byte frame about 334.
+     - high
+     - Ports pass beats cut-through, each port has its own parser, and the parsers' beats are merged beat by
+       beat with per-port state in the buffer writer.
+     - rx_port unit test (latency of 6 cycles from last word to last beat, unloaded). The end-to-end limit
+       is not measured yet because placement is not built.

@@ -95,8 +95,9 @@ MAC receive (AXI4-Stream subordinate)
 
 Frames include the FCS. The engine never backpressures the MAC once enabled. A frame that would not fit
 in its port's 16 KiB input FIFO is dropped whole and counted in ``RX_DROP_FIFO``. A frame longer than
-9,216 bytes is dropped and counted in ``RX_DROP_OVERSIZE``. A frame whose first beat arrives while
-``s_rx_tready`` is low is lost in the MAC, not in the engine.
+9,216 bytes is cut at 9,216 bytes, counted in ``RX_DROP_OVERSIZE``, and then handled as a frame with the
+MAC error flag. A frame whose first beat arrives while ``s_rx_tready`` is low is lost in the MAC, not in
+the engine.
 
 MAC transmit (AXI4-Stream manager)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,7 +265,7 @@ All registers are 32 bits. Reserved bits read as zero and must be written as zer
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0
+     - 0x4
      - [0] INIT_DONE, [1] CFG_ERROR (pool sizes exceed the buffer; the engine stays disabled),
        [2] CMD_IDLE
    * - 0x010
@@ -783,6 +784,23 @@ overruns the frame. A TCP frame whose tuple (MAC port, outer VLAN ID, IP version
 an installed connection is processed by the engine. An offloaded segment that fails its IP or TCP checksum
 is dropped and counted. Every other frame goes to the pass-through ring with its check status. IPv4
 fragments are reassembled first and the datagram is then handled as above.
+
+Each frame is written into one buffer whose pool is chosen from its first beat: the smallest of 256 B,
+2 KiB and 9 KiB that holds the L2 header, the IP length and the FCS, and 2 KiB for a non-IP frame. A frame
+that is longer than its buffer, for example a non-IP frame over 2,048 bytes or an IP frame with trailing
+bytes past its datagram that cross a pool size, is dropped and counted in ``RX_DROP_OVERRUN``. A frame whose
+pool is empty is dropped and counted in ``RX_DROP_NOBUF``.
+
+The receive counters follow these rules:
+
+- ``RX_FRAMES`` counts every frame that passed the input FIFO, including those the buffer manager dropped.
+- A frame that fails a check is counted once, under the first failing check in the order MAC error
+  (``RX_MAC_ERROR``), FCS (``RX_BAD_FCS``), length or truncation (``RX_BAD_LENGTH``), IP header checksum
+  (``RX_BAD_IP_CSUM``), L4 checksum (``RX_BAD_L4_CSUM``).
+- ``LOOKUP_MISS`` counts every frame of TCP class whose tuple matches no installed connection, whatever
+  its checks.
+- ``PASS_DROP`` counts every frame that passed the MAC, FCS and length checks, is not offloaded, holds a
+  buffer, and found the pass-through ring full.
 
 In-order data is placed into the receive ring. Out-of-order data is held in up to four islands per
 connection and placed when the hole before it fills. The engine acknowledges every second full-sized

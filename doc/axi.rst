@@ -1,0 +1,322 @@
+AXI4 manager
+============
+
+``flt_axi`` is the block's only AXI4 manager towards host memory. It is
+shared by N_WR write clients and N_RD read clients. On the write side it
+arbitrates the address channel, sends W data in address order and routes
+every B response back to the client that issued the burst. On the read side
+it gives every burst in flight its own ID, so bursts can complete in any
+order, and routes each R beat to its client with the client's tag.
+
+The data bus is 256 bits and the address 64 bits. Every burst is INCR with
+32-byte beats and 1 to 16 beats (512 bytes at most). The write and read
+halves are ``flt_axi_wr`` and ``flt_axi_rd``, which share nothing and can be
+used alone. The file list is ``rtl/axi/flt_axi.f``.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - parameter
+     - default
+     - meaning
+   * - ``CFG``
+     - ``flt_pkg::CFG_100G``
+     - ``max_reads`` (32) sets the read slots, ``axi_id_bits`` (6) the ID width
+   * - ``N_WR``
+     - 4
+     - write clients, at most 2^``axi_id_bits``
+   * - ``N_RD``
+     - 3
+     - read clients
+   * - ``WR_OUTSTANDING``
+     - 32
+     - write bursts per client waiting for B, a power of two
+   * - ``wr_req_t``
+     - ``flt_pkg::axi_wr_req_t``
+     - write request, with fields ``addr``, ``len`` and ``tag``
+   * - ``wr_rsp_t``
+     - ``flt_pkg::axi_wr_rsp_t``
+     - write response, with fields ``tag`` and ``resp``
+   * - ``rd_req_t``
+     - ``flt_pkg::axi_rd_req_t``
+     - read request, with fields ``addr``, ``len`` and ``tag``
+   * - ``rd_rsp_t``
+     - ``flt_pkg::axi_rd_rsp_t``
+     - read data, with fields ``tag``, ``beat``, ``last``, ``resp`` and ``data``
+
+A client may pass its own types as long as they carry these fields. ``len``
+is 4 bits and holds the beat count minus one. The default ``tag`` is 16 bits,
+and the manager copies it without looking at it. The write tag is stored
+inside a ``wr_rsp_t``, so the two types must agree on its width.
+
+Client ports
+------------
+
+Each client port is a valid and ready handshake in the AXI4-Stream sense.
+Requests and W beats are taken when valid and ready are both high. Responses
+have no ready, so a client must accept a response in every cycle. We chose
+this because every client of this block keeps room for the data it asked for
+(the transmit buffer reserves space before it reads), and a buffer in the
+manager would only duplicate that room. The response payload buses are shared
+by all clients, and the valid bit says which client a cycle belongs to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 26 44
+
+   * - signal
+     - dir
+     - type
+     - meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - 533 MHz clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``wr_req_valid_i``
+     - in
+     - [N_WR-1:0]
+     - write request valid
+   * - ``wr_req_ready_o``
+     - out
+     - [N_WR-1:0]
+     - write request taken
+   * - ``wr_req_i``
+     - in
+     - ``wr_req_t`` [N_WR]
+     - address, beats minus one, tag
+   * - ``wr_beat_valid_i``
+     - in
+     - [N_WR-1:0]
+     - W beat valid
+   * - ``wr_beat_ready_o``
+     - out
+     - [N_WR-1:0]
+     - W beat taken
+   * - ``wr_beat_i``
+     - in
+     - ``flt_pkg::axi_wr_beat_t`` [N_WR]
+     - 256-bit data and 32 byte strobes
+   * - ``wr_rsp_valid_o``
+     - out
+     - [N_WR-1:0]
+     - one-cycle pulse, response for this client
+   * - ``wr_rsp_o``
+     - out
+     - ``wr_rsp_t``
+     - tag of the burst and its BRESP
+   * - ``rd_req_valid_i``
+     - in
+     - [N_RD-1:0]
+     - read request valid
+   * - ``rd_req_ready_o``
+     - out
+     - [N_RD-1:0]
+     - read request taken
+   * - ``rd_req_i``
+     - in
+     - ``rd_req_t`` [N_RD]
+     - address, beats minus one, tag
+   * - ``rd_rsp_valid_o``
+     - out
+     - [N_RD-1:0]
+     - one-cycle pulse, R beat for this client
+   * - ``rd_rsp_o``
+     - out
+     - ``rd_rsp_t``
+     - tag, beat index in the burst, last, RRESP and data
+
+The AXI side uses the names ``m_axi_awid``, ``awaddr``, ``awlen``,
+``awsize``, ``awburst``, ``awcache``, ``awprot``, ``awvalid``, ``awready``,
+``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``,
+``bvalid``, ``bready``, ``arid``, ``araddr``, ``arlen``, ``arsize``,
+``arburst``, ``arcache``, ``arprot``, ``arvalid``, ``arready``, ``rid``,
+``rdata``, ``rresp``, ``rlast``, ``rvalid`` and ``rready``, each with the
+``m_axi_`` prefix. IDs are ``axi_id_bits`` wide. The manager drives
+``AxSIZE`` = 5 (32 bytes), ``AxBURST`` = INCR, ``AxCACHE`` = 0b0010 (normal,
+non-cacheable, not bufferable, so B means the write is done) and ``AxPROT`` =
+0b010 (unprivileged, non-secure, data). ``AxLEN`` bits 7:4 are zero.
+
+Rules for clients
+-----------------
+
+* A burst must not cross a 4 KiB boundary. The manager asserts this and does
+  not split bursts.
+* The address is passed through unchanged. An address that is not a multiple
+  of 32 is legal, and the client then sets the first beat's strobes to match.
+* A write client presents the ``len`` + 1 beats of each burst in request
+  order. It may present them as soon as the request is offered. It should
+  keep ``wr_beat_valid_i`` high until the last beat is taken, because W
+  carries one burst at a time and a gap stalls the bursts of every other
+  client behind it.
+* Responses and R beats must be taken in the cycle they are valid.
+
+Writes
+------
+
+The write clients share the AW channel round robin. A request is granted when
+its client is chosen, that client has fewer than ``WR_OUTSTANDING`` bursts
+waiting for B, the W order queue (8 bursts) has room and the AW output stage
+can take it. The grant writes the address to AW, the client and length to
+the W order queue, and the tag to the client's own tag queue. At most one
+request is granted per cycle.
+
+W data follows the order queue. The client at its head is the only one whose
+beats are taken, and the manager counts them and sets ``wlast`` on beat
+``len``. The next burst starts on the following cycle with no idle cycle, so
+W carries one beat per cycle (136 Gb/s) when the clients keep up. Bursts never
+interleave on W. W beats may reach the subordinate before their AW, which
+AXI4 allows.
+
+Every write client has its own AXI ID, equal to its index. Responses with one
+ID return in order, so each client's tag queue is a FIFO, and each client
+sees its responses in the order it issued its bursts. The placement path
+relies on this. Responses of different clients may return in any order.
+Placement needs 25 bursts of 512 bytes in flight to cover a 1 us write
+response at 100 Gb/s, so 32 per client is enough.
+
+Reads
+-----
+
+The read clients share the AR channel round robin. A request is granted when
+one of the ``max_reads`` read slots is free and the AR output stage can take
+it. The lowest free slot is taken, and its number becomes ``ARID``. The slot
+holds the client, the tag and a beat counter. Up to 32 bursts are in flight
+in total, whichever clients issued them, which is 16 KiB and covers 12.5 GB/s
+for 1 us of read latency.
+
+An R beat is routed by ``RID`` to the slot's client, with the slot's tag, the
+beat index from the slot's counter, ``RLAST`` and ``RRESP``. The slot is
+freed by the beat with ``RLAST``. Bursts with different IDs may return in any
+order and may interleave, so a client that issues several bursts uses the tag
+and the beat index to place each beat.
+
+Errors
+------
+
+SLVERR and DECERR are passed through. A write burst gets one response with
+the burst's ``BRESP``. Each R beat carries its own ``RRESP``, and the
+subordinate may mix them within a burst. The manager takes no other action,
+and the client decides what an error means. EXOKAY is never expected,
+because the manager issues no exclusive access, and an assertion flags it.
+
+Timing
+------
+
+Every path through the manager is one register stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - from
+     - to
+   * - request taken in cycle k
+     - ``AxVALID`` in cycle k+1, if the output stage was empty
+   * - W beat taken in cycle k
+     - ``WVALID`` with that beat in cycle k+1
+   * - B handshake in cycle k
+     - ``wr_rsp_valid_o`` in cycle k+1
+   * - R handshake in cycle k
+     - ``rd_rsp_valid_o`` in cycle k+1
+
+The AW, W and AR outputs each go through a ``flt_skid`` stage, so the
+``AxREADY`` and ``WREADY`` inputs reach only flops. ``bready`` and ``rready``
+are high from the second cycle after reset.
+
+Reset
+-----
+
+Reset clears the tag queues, the W order queue, the read slots and the
+arbiters. While ``rst_ni`` is low and in the first cycle after it, every
+client ready is low, no ``AxVALID`` or ``WVALID`` is asserted, and ``bready``
+and ``rready`` are low. The subordinate must be reset together with the
+manager, because a response that arrives after a reset belongs to no known
+burst and trips an assertion. Bursts in flight at the reset are lost, and a
+client that is reset with the manager forgets them too.
+
+Assertions
+----------
+
+The manager asserts: stable ``AW``, ``W``, ``AR``, ``B`` and ``R`` while
+stalled, no burst that crosses 4 KiB, a W beat count equal to ``AWLEN`` + 1
+for every burst (``wlast`` exactly on the last beat), ``RLAST`` exactly on the
+beat that completes the burst, no B for an ID without an open burst, no R for
+a free slot, no EXOKAY, and no valid output or client ready while in reset.
+
+Verification
+------------
+
+``tb_axi`` connects three write clients and three read clients to a memory
+model with random latency per response and random ``AWREADY``, ``WREADY`` and
+``ARREADY``. The model returns B responses of different IDs in random order
+and interleaves R beats of different IDs, keeping each ID in order. It answers
+SLVERR in one 64 KiB address range and DECERR in another. Writes go to a
+region per client, with random lengths and strobes, and 10 percent go to the
+error ranges. A write client leaves a one-cycle gap after 10 percent of its W
+beats, which the manager must tolerate. Reads come from a region whose
+contents are a function of the address.
+
+The testbench checks every write response against the client that issued the
+burst, in issue order, with the expected tag and response. Each R beat is
+checked for client, tag, beat index, last flag, response and data. The
+memory model checks that every W burst ends with ``wlast`` on beat ``AWLEN``
+and counts the reads outstanding. At the end every byte the clients wrote is
+compared with the model's memory, and a write anywhere else fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - phase
+     - stimulus
+     - checked
+   * - reset release
+     - requests waiting before reset ends
+     - taken one cycle after reset, latencies of the table above
+   * - random
+     - 600 writes and 600 reads per client, latency 0 to 40, ready 70 percent
+     - routing, order, tags, responses, data
+   * - read limit
+     - 60 reads of 16 beats per client, latency 200 to 400
+     - exactly 32 reads outstanding at the peak, never more
+   * - write limit
+     - 60 writes per client, latency 1,500 to 2,000
+     - exactly 32 writes of one client outstanding at the peak
+   * - reset
+     - reset for 5 cycles with about 40 bursts open, then 100 more per client
+     - nothing taken or issued in reset, traffic resumes in the first cycle
+
+Bytes of writes that were open at the reset are left out of the final memory
+comparison, because they may or may not have reached memory. The test runs
+with ``scripts/unit_test.sh dv/unit/axi`` on seeds 1 to 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - result (seed 1)
+     - value
+   * - bursts completed
+     - 2,331 writes and 2,248 reads, 228 with an error response
+   * - peak reads outstanding
+     - 32
+   * - peak writes of one client outstanding
+     - 32
+   * - bytes compared at the end
+     - 48,142
+
+A trial of the ASAP7 flow up to detailed placement (default build, slow
+corner, parasitics estimated from placement, ideal clock, 20 percent of the
+period on every port) met 533 MHz with 554 ps of slack, in 3,285 um^2 of cell
+area. Routing was not run.
+
+Not yet run on this unit: ``make pnr``, formal proofs and coverage
+measurement.

@@ -1,0 +1,2 @@
+-GBUILD=0
+-f rtl/flt_toe.f

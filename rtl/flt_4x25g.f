@@ -1,0 +1,2 @@
+-GBUILD=1
+-f rtl/flt_toe.f

@@ -1,0 +1,11 @@
+-f rtl/common.f
+-f rtl/rx/flt_rx_port.f
+-f rtl/rx/flt_rx_parse.f
+rtl/rx/flt_rx_dispatch.sv
+-f rtl/buf/flt_bufmgr.f
+-f rtl/lookup/flt_lookup.f
+-f rtl/axi/flt_axi.f
+-f rtl/tx/flt_ackgen.f
+-f rtl/tx/flt_egress.f
+rtl/top/flt_ctrl_regs.sv
+rtl/top/flt_toe.sv

@@ -1,0 +1,348 @@
+// Joins each frame's descriptor, lookup result, verdict and buffer, and decides where the frame goes.
+module flt_rx_dispatch
+  import flt_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_100G,
+    parameter type lookup_req_t = flt_pkg::lookup_req_t,
+    parameter type lookup_resp_t = flt_pkg::lookup_resp_t,
+    parameter type free_req_t = flt_pkg::buf_desc_req_t,
+    localparam int unsigned Ports = CFG.num_ports,
+    localparam int unsigned PortBits = (Ports > 1) ? $clog2(Ports) : 1
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // parsers, one stream pair per port
+    input  logic         [Ports-1:0]            hdr_valid_i,
+    output logic         [Ports-1:0]            hdr_ready_o,
+    input  hdr_desc_t    [Ports-1:0]            hdr_i,
+    input  logic         [Ports-1:0]            verdict_valid_i,
+    output logic         [Ports-1:0]            verdict_ready_o,
+    input  verdict_t     [Ports-1:0]            verdict_i,
+    // buffer writer results, in order per port
+    input  logic                                result_valid_i,
+    input  alloc_result_t                       result_i,
+    input  port_t                               result_port_i,
+    // connection lookup
+    output logic                                lookup_valid_o,
+    input  logic                                lookup_ready_i,
+    output lookup_req_t                         lookup_o,
+    input  logic                                lookup_resp_valid_i,
+    output logic                                lookup_resp_ready_o,
+    input  lookup_resp_t                        lookup_resp_i,
+    // commit events for offloaded connections
+    output logic                                commit_valid_o,
+    input  logic                                commit_ready_i,
+    output commit_event_t                       commit_o,
+    // pass-through frames; a frame finding pass_ready_i low is dropped
+    output logic                                pass_valid_o,
+    input  logic                                pass_ready_i,
+    output pass_frame_t                         pass_o,
+    // buffer frees
+    output logic                                free_valid_o,
+    input  logic                                free_ready_i,
+    output free_req_t                           free_o,
+    // counters
+    output logic         [GlobalCounters-1:0]   counter_pulse_o
+);
+
+  localparam int unsigned HdrDepth = 8;
+  localparam int unsigned ResultDepth = 16;
+
+  typedef struct packed {
+    logic      hit;
+    conn_ref_t conn;
+  } match_t;
+
+  // PER-PORT QUEUES
+  logic [Ports-1:0] hdr_q_valid;
+  logic [Ports-1:0] hdr_q_ready;
+  hdr_desc_t [Ports-1:0] hdr_q;
+  logic [Ports-1:0] hdr_in_ready;
+  logic [Ports-1:0] verdict_q_valid;
+  logic [Ports-1:0] verdict_q_ready;
+  verdict_t [Ports-1:0] verdict_q;
+  logic [Ports-1:0] result_q_valid;
+  logic [Ports-1:0] result_q_ready;
+  logic [Ports-1:0] result_in_ready;
+  alloc_result_t [Ports-1:0] result_q;
+  logic [Ports-1:0] key_valid;
+  logic [Ports-1:0] key_ready;
+  logic [Ports-1:0] key_q_valid;
+  logic [Ports-1:0] key_q_ready;
+  lookup_req_t [Ports-1:0] key_in;
+  lookup_req_t [Ports-1:0] key_q;
+  logic [Ports-1:0] match_in_valid;
+  logic [Ports-1:0] match_in_ready;
+  logic [Ports-1:0] match_q_valid;
+  logic [Ports-1:0] match_q_ready;
+  match_t [Ports-1:0] match_q;
+  logic [Ports-1:0] needs_lookup_in;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_port
+    // A TCP descriptor enters its queue and the lookup queue together
+    assign needs_lookup_in[port] = hdr_i[port].cls == CLS_TCP;
+    assign hdr_ready_o[port] = hdr_in_ready[port] && key_ready[port];
+    assign key_valid[port] = hdr_valid_i[port] && hdr_in_ready[port] && needs_lookup_in[port];
+    assign key_in[port] = '{tuple: hdr_i[port].tuple, tag: 8'(port)};
+
+    flt_fifo #(
+        .T    (hdr_desc_t),
+        .DEPTH(HdrDepth)
+    ) u_hdr_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (hdr_valid_i[port] && key_ready[port]),
+        .in_ready_o (hdr_in_ready[port]),
+        .in_data_i  (hdr_i[port]),
+        .out_valid_o(hdr_q_valid[port]),
+        .out_ready_i(hdr_q_ready[port]),
+        .out_data_o (hdr_q[port]),
+        .count_o    ()
+    );
+
+    flt_fifo #(
+        .T    (lookup_req_t),
+        .DEPTH(HdrDepth)
+    ) u_key_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (key_valid[port]),
+        .in_ready_o (key_ready[port]),
+        .in_data_i  (key_in[port]),
+        .out_valid_o(key_q_valid[port]),
+        .out_ready_i(key_q_ready[port]),
+        .out_data_o (key_q[port]),
+        .count_o    ()
+    );
+
+    flt_fifo #(
+        .T    (verdict_t),
+        .DEPTH(HdrDepth)
+    ) u_verdict_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (verdict_valid_i[port]),
+        .in_ready_o (verdict_ready_o[port]),
+        .in_data_i  (verdict_i[port]),
+        .out_valid_o(verdict_q_valid[port]),
+        .out_ready_i(verdict_q_ready[port]),
+        .out_data_o (verdict_q[port]),
+        .count_o    ()
+    );
+
+    // The writer cannot be stalled, so this queue is deeper than the frames the parser queues allow
+    flt_fifo #(
+        .T    (alloc_result_t),
+        .DEPTH(ResultDepth)
+    ) u_result_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (result_valid_i && result_port_i == port_t'(port)),
+        .in_ready_o (result_in_ready[port]),
+        .in_data_i  (result_i),
+        .out_valid_o(result_q_valid[port]),
+        .out_ready_i(result_q_ready[port]),
+        .out_data_o (result_q[port]),
+        .count_o    ()
+    );
+
+    flt_fifo #(
+        .T    (match_t),
+        .DEPTH(HdrDepth)
+    ) u_match_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (match_in_valid[port]),
+        .in_ready_o (match_in_ready[port]),
+        .in_data_i  ('{hit: lookup_resp_i.hit, conn: lookup_resp_i.conn}),
+        .out_valid_o(match_q_valid[port]),
+        .out_ready_i(match_q_ready[port]),
+        .out_data_o (match_q[port]),
+        .count_o    ()
+    );
+
+    assign match_in_valid[port] = lookup_resp_valid_i && lookup_resp_i.tag == 8'(port);
+  end
+
+  // LOOKUP REQUESTS
+  flt_rx_merge #(
+      .N(Ports),
+      .T(lookup_req_t)
+  ) u_key_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (key_q_valid),
+      .in_ready_o (key_q_ready),
+      .in_data_i  (key_q),
+      .out_valid_o(lookup_valid_o),
+      .out_ready_i(lookup_ready_i),
+      .out_data_o (lookup_o),
+      .out_index_o()
+  );
+
+  assign lookup_resp_ready_o = |(match_in_ready & match_in_valid);
+
+  // FRAME COMPLETE
+  logic [Ports-1:0] head_needs_lookup;
+  logic [Ports-1:0] complete;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_complete
+    assign head_needs_lookup[port] = hdr_q[port].cls == CLS_TCP;
+    assign complete[port] = hdr_q_valid[port] && verdict_q_valid[port] && result_q_valid[port]
+        && (!head_needs_lookup[port] || match_q_valid[port]);
+  end
+
+  // PORT CHOICE
+  // Round robin over the ports whose frame is complete, one frame a cycle at most. A frame that waits
+  // for its route keeps the choice, so the outputs stay stable until taken.
+  logic [PortBits-1:0] last_port_q;
+  logic [PortBits-1:0] held_port_q;
+  logic held_q;
+  logic [PortBits-1:0] pick;
+  logic pick_valid;
+
+  always_comb begin
+    pick = last_port_q;
+    pick_valid = 1'b0;
+    if (held_q) begin
+      pick = held_port_q;
+      pick_valid = 1'b1;
+    end else begin
+      for (int unsigned step = 1; step <= Ports; step++) begin
+        if (!pick_valid && complete[(int'(last_port_q) + step) % Ports]) begin
+          pick = PortBits'((int'(last_port_q) + step) % Ports);
+          pick_valid = 1'b1;
+        end
+      end
+    end
+  end
+
+  // DECISION
+  hdr_desc_t head_hdr;
+  verdict_t head_verdict;
+  alloc_result_t head_result;
+  match_t head_match;
+  logic head_lookup;
+  logic fatal;
+  logic offloaded;
+  logic to_pass;
+  logic to_free;
+  logic accepted;
+
+  assign head_hdr = hdr_q[pick];
+  assign head_verdict = verdict_q[pick];
+  assign head_result = result_q[pick];
+  assign head_match = match_q[pick];
+  assign head_lookup = head_needs_lookup[pick];
+
+  assign fatal = head_verdict.mac_error || !head_verdict.fcs_ok || head_verdict.truncated
+      || !head_verdict.len_ok;
+  assign offloaded = head_lookup && head_match.hit;
+  assign to_pass = !offloaded && !head_result.dropped && !fatal && pass_ready_i && !held_q;
+  assign to_free = !offloaded && !head_result.dropped && !to_pass;
+
+  // Every frame leaves by exactly one route, and waits for that route to be ready
+  always_comb begin
+    accepted = 1'b0;
+    if (pick_valid) begin
+      if (offloaded) accepted = commit_ready_i;
+      else if (to_free) accepted = free_ready_i;
+      else accepted = 1'b1;
+    end
+  end
+
+  for (genvar port = 0; port < Ports; port++) begin : g_pop
+    logic popped;
+    assign popped = accepted && pick == PortBits'(port);
+    assign hdr_q_ready[port] = popped;
+    assign verdict_q_ready[port] = popped;
+    assign result_q_ready[port] = popped;
+    assign match_q_ready[port] = popped && head_needs_lookup[port];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_port_q <= '0;
+      held_port_q <= '0;
+      held_q <= 1'b0;
+    end else begin
+      if (accepted) last_port_q <= pick;
+      held_q <= pick_valid && !accepted;
+      held_port_q <= pick;
+    end
+  end
+
+  // OUTPUTS
+  assign commit_valid_o = pick_valid && offloaded;
+  assign commit_o = '{
+          conn: head_match.conn,
+          hdr: head_hdr,
+          verdict: head_verdict,
+          buffer: head_result
+      };
+
+  assign pass_valid_o = pick_valid && to_pass;
+  assign pass_o = '{
+          port: head_hdr.port,
+          cls: head_hdr.cls,
+          buffer: head_result.buffer,
+          length: head_verdict.frame_len,
+          ip_csum_ok: head_verdict.ip_csum_ok,
+          l4_csum_ok: head_verdict.l4_csum_ok
+      };
+
+  always_comb begin
+    free_o = '0;
+    free_o.op = DESC_FREE;
+    free_o.num = head_result.buffer.num;
+    free_o.expected = '{kind: OWN_INFLIGHT, id: '0, gen: '0};
+  end
+  assign free_valid_o = pick_valid && to_free;
+
+  // COUNTERS
+  // A frame is counted once, under its first failing check.
+  always_comb begin
+    counter_pulse_o = '0;
+    if (accepted) begin
+      counter_pulse_o[CTR_RX_FRAMES] = 1'b1;
+      if (head_verdict.mac_error) counter_pulse_o[CTR_RX_MAC_ERROR] = 1'b1;
+      else if (!head_verdict.fcs_ok) counter_pulse_o[CTR_RX_BAD_FCS] = 1'b1;
+      else if (head_verdict.truncated || !head_verdict.len_ok)
+        counter_pulse_o[CTR_RX_BAD_LENGTH] = 1'b1;
+      else if (!head_verdict.ip_csum_ok) counter_pulse_o[CTR_RX_BAD_IP_CSUM] = 1'b1;
+      else if (!head_verdict.l4_csum_ok) counter_pulse_o[CTR_RX_BAD_L4_CSUM] = 1'b1;
+      counter_pulse_o[CTR_LOOKUP_MISS] = head_lookup && !head_match.hit;
+      counter_pulse_o[CTR_PASS_DROP] = to_free && !fatal;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar port = 0; port < Ports; port++) begin : g_assert
+    a_result_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        result_valid_i && result_port_i == port_t'(port) |-> result_in_ready[port]);
+
+    a_match_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        match_in_valid[port] |-> match_in_ready[port]);
+  end
+
+  a_response_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_resp_valid_i |-> lookup_resp_i.tag < 8'(Ports));
+
+  a_commit_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_o && !commit_ready_i |=> commit_valid_o && $stable(commit_o));
+
+  a_free_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_o && !free_ready_i |=> free_valid_o && $stable(free_o));
+
+  a_one_route :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({commit_valid_o, pass_valid_o, free_valid_o}));
+`endif
+
+endmodule

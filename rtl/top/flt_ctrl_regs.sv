@@ -1,0 +1,284 @@
+// APB register block: configuration, status, interrupts and global counters.
+module flt_ctrl_regs
+  import flt_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_100G
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // APB4 completer
+    input  logic [   ApbAddrBits-1:0] paddr_i,
+    input  logic                      psel_i,
+    input  logic                      penable_i,
+    input  logic                      pwrite_i,
+    input  logic [               2:0] pprot_i,
+    input  logic [              31:0] pwdata_i,
+    input  logic [               3:0] pstrb_i,
+    output logic                      pready_o,
+    output logic [              31:0] prdata_o,
+    output logic                      pslverr_o,
+    // configuration
+    output logic                      enable_o,
+    output logic [         BufBits:0] pool_count_o     [Pools],
+    output logic [               2:0] admit_log2_o,
+    output logic [              15:0] tick_cycles_o,
+    output logic [              15:0] frag_timeout_o,
+    output logic [              15:0] irq_mod_count_o,
+    output logic [              15:0] irq_mod_time_o,
+    output logic [              15:0] ts_div_o,
+    // status
+    input  logic                      init_done_i,
+    input  logic                      cfg_error_i,
+    input  logic                      cmd_idle_i,
+    // events
+    input  logic [ CounterIncBits-1:0] counter_inc_i    [GlobalCounters],
+    input  logic [     IrqSources-1:0] irq_event_i,
+    input  logic [     ErrCauses-1:0] err_event_i,
+    output logic                      irq_o
+);
+
+  // REGISTER OFFSETS
+  localparam logic [ApbAddrBits-1:0] AddrId = 16'h0000;
+  localparam logic [ApbAddrBits-1:0] AddrBuild = 16'h0004;
+  localparam logic [ApbAddrBits-1:0] AddrCtrl = 16'h0008;
+  localparam logic [ApbAddrBits-1:0] AddrStatus = 16'h000C;
+  localparam logic [ApbAddrBits-1:0] AddrPool0 = 16'h0010;
+  localparam logic [ApbAddrBits-1:0] AddrPool1 = 16'h0014;
+  localparam logic [ApbAddrBits-1:0] AddrPool2 = 16'h0018;
+  localparam logic [ApbAddrBits-1:0] AddrAdmit = 16'h001C;
+  localparam logic [ApbAddrBits-1:0] AddrTick = 16'h0020;
+  localparam logic [ApbAddrBits-1:0] AddrFragTimeout = 16'h0024;
+  localparam logic [ApbAddrBits-1:0] AddrIrqModCount = 16'h0028;
+  localparam logic [ApbAddrBits-1:0] AddrIrqModTime = 16'h002C;
+  localparam logic [ApbAddrBits-1:0] AddrIrqStatus = 16'h0030;
+  localparam logic [ApbAddrBits-1:0] AddrIrqMask = 16'h0034;
+  localparam logic [ApbAddrBits-1:0] AddrErrCause = 16'h0038;
+  localparam logic [ApbAddrBits-1:0] AddrTsDiv = 16'h003C;
+  localparam logic [ApbAddrBits-1:0] AddrCounterBase = 16'h0100;
+
+  localparam logic [31:0] IdValue = 32'h464C_5401;
+
+  // ACCESS DECODE
+  logic access;
+  logic write_access;
+  logic read_access;
+  logic full_strobe;
+  logic counter_window;
+  logic [$clog2(GlobalCounters)-1:0] counter_index;
+  logic [ApbAddrBits-1:0] word_addr;
+
+  assign access = psel_i && penable_i && pready_o;
+  assign write_access = access && pwrite_i;
+  assign read_access = access && !pwrite_i;
+  assign full_strobe = &pstrb_i;
+  assign word_addr = {paddr_i[ApbAddrBits-1:2], 2'b00};
+  assign counter_window = (word_addr >= AddrCounterBase)
+      && (word_addr < AddrCounterBase + ApbAddrBits'(4 * GlobalCounters));
+  assign counter_index = ($clog2(GlobalCounters))'((word_addr - AddrCounterBase) >> 2);
+
+  // READY AFTER RESET
+  // The flop clears with the reset, so an access started while the logic is in reset waits.
+  logic ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready_o = ready_q;
+
+  // CONFIGURATION REGISTERS
+  logic enable_q;
+  logic enabled_once_q;
+  logic [BufBits:0] pool_count_q[Pools];
+  logic [2:0] admit_q;
+  logic [15:0] tick_q;
+  logic [15:0] frag_timeout_q;
+  logic [15:0] irq_mod_count_q;
+  logic [15:0] irq_mod_time_q;
+  logic [15:0] ts_div_q;
+  logic [IrqSources-1:0] irq_status_q;
+  logic [IrqSources-1:0] irq_mask_q;
+  logic [ErrCauses-1:0] err_cause_q;
+  logic config_write;
+
+  assign config_write = write_access && full_strobe && !enabled_once_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      enabled_once_q <= 1'b0;
+      pool_count_q[0] <= (BufBits + 1)'(CFG.pool0_bufs);
+      pool_count_q[1] <= (BufBits + 1)'(CFG.pool1_bufs);
+      pool_count_q[2] <= (BufBits + 1)'(CFG.pool2_bufs);
+      admit_q <= 3'd0;
+      tick_q <= 16'd533;
+      frag_timeout_q <= 16'd30000;
+      irq_mod_count_q <= 16'd1;
+      irq_mod_time_q <= 16'd0;
+      ts_div_q <= 16'd1000;
+      irq_mask_q <= '0;
+    end else begin
+      if (write_access && full_strobe && word_addr == AddrCtrl && pwdata_i[0]) begin
+        enable_q <= 1'b1;
+        enabled_once_q <= 1'b1;
+      end
+      if (config_write) begin
+        unique case (word_addr)
+          AddrPool0: pool_count_q[0] <= pwdata_i[BufBits:0];
+          AddrPool1: pool_count_q[1] <= pwdata_i[BufBits:0];
+          AddrPool2: pool_count_q[2] <= pwdata_i[BufBits:0];
+          AddrTick: tick_q <= pwdata_i[15:0];
+          AddrTsDiv: ts_div_q <= pwdata_i[15:0];
+          default: ;
+        endcase
+      end
+      if (write_access && full_strobe) begin
+        unique case (word_addr)
+          AddrAdmit: admit_q <= pwdata_i[2:0];
+          AddrFragTimeout: frag_timeout_q <= pwdata_i[15:0];
+          AddrIrqModCount: irq_mod_count_q <= pwdata_i[15:0];
+          AddrIrqModTime: irq_mod_time_q <= pwdata_i[15:0];
+          AddrIrqMask: irq_mask_q <= pwdata_i[IrqSources-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // INTERRUPT STATUS
+  // A new event wins over a clear of the same bit in the same cycle, so no event is lost.
+  logic [IrqSources-1:0] irq_clear;
+  logic [ErrCauses-1:0] err_clear;
+  logic [IrqSources-1:0] irq_set;
+
+  assign irq_clear = (write_access && full_strobe && word_addr == AddrIrqStatus)
+      ? pwdata_i[IrqSources-1:0] : '0;
+  assign err_clear = (write_access && full_strobe && word_addr == AddrErrCause)
+      ? pwdata_i[ErrCauses-1:0] : '0;
+  assign irq_set = irq_event_i | {(|err_event_i), {(IrqSources - 1) {1'b0}}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      err_cause_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      err_cause_q <= (err_cause_q & ~err_clear) | err_event_i;
+    end
+  end
+
+  logic [IrqSources-1:0] irq_status_view;
+  logic irq_q;
+
+  assign irq_status_view = {(irq_status_q[IrqSources-1] || (|err_cause_q)), irq_status_q[IrqSources-2:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status_view & irq_mask_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // GLOBAL COUNTERS
+  // Counters wrap. A read in the cycle of an increment returns the value before it.
+  logic [31:0] counter_q[GlobalCounters];
+
+  for (genvar index = 0; index < GlobalCounters; index++) begin : g_counter
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        counter_q[index] <= '0;
+      end else if (|counter_inc_i[index]) begin
+        counter_q[index] <= counter_q[index] + 32'(counter_inc_i[index]);
+      end
+    end
+  end
+
+  // READ DATA
+  logic [31:0] read_data;
+  logic decode_hit;
+  logic read_only;
+  logic [31:0] build_word;
+
+  assign build_word = {
+    8'd0,
+    8'($clog2(CFG.seg_rows)),
+    8'($clog2(CFG.conn_count)),
+    4'd0,
+    4'(CFG.num_ports)
+  };
+
+  always_comb begin
+    read_data = '0;
+    decode_hit = 1'b1;
+    read_only = 1'b0;
+    unique case (word_addr)
+      AddrId: begin
+        read_data = IdValue;
+        read_only = 1'b1;
+      end
+      AddrBuild: begin
+        read_data = build_word;
+        read_only = 1'b1;
+      end
+      AddrCtrl: read_data = {31'd0, enable_q};
+      AddrStatus: begin
+        read_data = {29'd0, cmd_idle_i, cfg_error_i, init_done_i};
+        read_only = 1'b1;
+      end
+      AddrPool0: read_data = 32'(pool_count_q[0]);
+      AddrPool1: read_data = 32'(pool_count_q[1]);
+      AddrPool2: read_data = 32'(pool_count_q[2]);
+      AddrAdmit: read_data = {29'd0, admit_q};
+      AddrTick: read_data = {16'd0, tick_q};
+      AddrFragTimeout: read_data = {16'd0, frag_timeout_q};
+      AddrIrqModCount: read_data = {16'd0, irq_mod_count_q};
+      AddrIrqModTime: read_data = {16'd0, irq_mod_time_q};
+      AddrIrqStatus: read_data = 32'(irq_status_view);
+      AddrIrqMask: read_data = 32'(irq_mask_q);
+      AddrErrCause: read_data = 32'(err_cause_q);
+      AddrTsDiv: read_data = {16'd0, ts_div_q};
+      default: begin
+        if (counter_window) begin
+          read_data = counter_q[counter_index];
+          read_only = 1'b1;
+        end else begin
+          decode_hit = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign prdata_o = read_access ? read_data : '0;
+  assign pslverr_o = access && (!decode_hit || (pwrite_i && (read_only || !full_strobe)));
+
+  // CONFIGURATION OUTPUTS
+  assign enable_o = enable_q;
+  assign pool_count_o = pool_count_q;
+  assign admit_log2_o = admit_q;
+  assign tick_cycles_o = tick_q;
+  assign frag_timeout_o = frag_timeout_q;
+  assign irq_mod_count_o = irq_mod_count_q;
+  assign irq_mod_time_o = irq_mod_time_q;
+  assign ts_div_o = ts_div_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_penable_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
+
+  a_stable_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && !pready_o |=> $stable(paddr_i) && $stable(pwrite_i));
+
+  a_irq_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(irq_o));
+`endif
+
+endmodule

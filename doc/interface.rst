@@ -18,11 +18,11 @@ The build is chosen by the configuration struct ``flt_pkg::cfg_t``. Two builds a
      - MAC ports
      - stream width per port
    * - 100G
-     - ``flt_toe_100g``
+     - ``flt_toe`` with ``BUILD`` = 0 (file list ``rtl/flt_100g.f``)
      - 1
      - 256 bits
    * - 4 x 25G
-     - ``flt_toe_4x25g``
+     - ``flt_toe`` with ``BUILD`` = 1 (file list ``rtl/flt_4x25g.f``)
      - 4
      - 64 bits
 
@@ -212,8 +212,9 @@ Registers (APB4 completer)
 Reset and enable
 ----------------
 
-``rst_ni`` resets the whole block, which has one clock domain. The internal reset is released two
-``clk_i`` cycles after ``rst_ni`` rises. A reset in mid-traffic abandons every frame, command and AXI
+``rst_ni`` resets the whole block, which has one clock domain. The internal reset is released on the
+second rising edge of ``clk_i`` after ``rst_ni`` rises, and ``pready`` rises on the third. A reset in
+mid-traffic abandons every frame, command and AXI
 transaction in flight. The host must not rely on any of them, and the AXI interconnect must be reset with
 the engine. Connection state, contexts and buffer contents are undefined after a reset, and all
 connections are gone.
@@ -222,8 +223,8 @@ While the internal reset is asserted:
 
 - ``s_rx_tready`` is low, ``m_tx_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid`` and
   ``irq_o`` are low, ``m_axi_bready`` and ``m_axi_rready`` are low;
-- ``pready`` is low, so an APB access started in the first cycle after ``rst_ni`` rises completes two
-  cycles later with its normal result.
+- ``pready`` is low, so an APB access whose setup phase is in the first cycle after ``rst_ni`` rises
+  completes with two wait states, three cycles after its setup phase, with its normal result.
 
 After reset every register holds its reset value and ``CTRL.ENABLE`` is clear. Software then writes the
 pool sizes, the ring bases and sizes and the other configuration, and sets ``CTRL.ENABLE``. The engine
@@ -471,7 +472,7 @@ Reads of the doorbell windows return zero. Counters are 32 bits, wrap, and are n
    * - offset
      - counter
    * - 0x100
-     - ``RX_FRAMES``: frames accepted from the MAC
+     - ``RX_FRAMES``: frames that passed the input FIFO
    * - 0x104
      - ``RX_DROP_FIFO``: frames dropped whole at an input FIFO
    * - 0x108

@@ -24,8 +24,9 @@ operators=(
 )
 
 eligible_lines() {
-  # Statement lines of logic: no comments, declarations, assertions or ports
-  grep -nE '(<=|=|\bif\b|\?)' "$1" \
+  # Statement lines of logic: no comments, declarations, assertions, ports or simulation-only blocks
+  awk '/^`ifndef SYNTHESIS/ { skip = 1 } !skip { printf "%d:%s\n", NR, $0 } /^`endif/ { skip = 0 }' "$1" \
+    | grep -E '^[0-9]+:.*(<=|=|\bif\b|\?)' \
     | grep -vE '^\s*[0-9]+:\s*(//|`|localparam|parameter|typedef|input|output|logic|import|module|endmodule|assert|assume|cover|property|a_|[A-Za-z_]+\s*:\s*assert)' \
     | grep -vE '(\$|\|->|\|=>|##)'
 }

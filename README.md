@@ -27,10 +27,10 @@ and each unit has its own note. `sw/flt_regs.h` is the register and record heade
 
 | build | top | MAC ports |
 | --- | --- | --- |
-| 100G | `flt_toe_100g` | one 256-bit AXI4-Stream port |
-| 4 x 25G | `flt_toe_4x25g` | four 64-bit AXI4-Stream ports sharing one pipeline |
+| 100G | `flt_toe`, `BUILD` = 0 | one 256-bit AXI4-Stream port |
+| 4 x 25G | `flt_toe`, `BUILD` = 1 | four 64-bit AXI4-Stream ports sharing one pipeline |
 
-File lists are `rtl/flt_100g.f` and `rtl/flt_4x25g.f`. The configuration struct `flt_pkg::cfg_t` selects
+File lists are `rtl/flt_100g.f` and `rtl/flt_4x25g.f`, which set `BUILD`. The configuration struct `flt_pkg::cfg_t` selects
 the build and carries every size. The `*_SMALL` configurations keep buffer and state memories at 1/16
 size for layout, unit by unit.
 
@@ -47,3 +47,27 @@ size for layout, unit by unit.
 
 `.ci/run` installs what is missing and runs `make ci`. Verilator 5.052, slang and Yosys with `read_slang`
 come with the machine image.
+
+## What works today
+
+- Receive ports for both builds: elastic 16 KiB FIFO per port, 64-to-256 gearbox in the four-port build,
+  whole-frame drop on overflow, cut at 9,216 bytes, and a beat-level merge behind one parser per port.
+- Ingress parser: up to two VLAN tags, IPv4 with options, IPv6 extension headers up to 128 bytes, TCP
+  options, FCS by a two-stage 256-bit CRC matrix, IPv4 header and TCP/UDP checksums summed 256 bits per beat.
+- Segment buffer core: 1 MiB in four SECDED banks with the (r + b) mod 4 bank map, three pools with
+  free lists kept in the free buffers behind a head cache, descriptors with compare-and-free, ingress writer,
+  host-bound read port and the release walker.
+- Connection lookup: two ways of 2,048 two-slot buckets, four-entry stash, 16-entry recent-connection cache,
+  one lookup every two cycles.
+- Dispatch of every received frame to the connection pipeline, the pass-through ring or a counted drop.
+- ACK generator with header templates, timestamps, up to three SACK blocks and hardware checksums.
+- Egress with class priority, padding and FCS, and the AXI4 manager.
+- APB registers, interrupts and global counters for the units above.
+- Murphi models of the receive protocol and the connection pipeline (`make model`).
+
+## Results
+
+Every figure below was measured by the named make target on this repository's tests.
+
+| figure | result | target | measured by |
+| --- | --- | --- | --- |

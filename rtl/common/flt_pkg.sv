@@ -687,10 +687,10 @@ package flt_pkg;
     logic       installed;
     logic       ts_on;
     logic       sack_ok;
-    logic       ack_owed;  // one full-sized segment not yet acknowledged
+    logic       ack_owed;   // one full-sized segment not yet acknowledged
     logic       fin_seen;
     logic       rst_seen;
-    logic       paused;    // placement error, waiting for a resume
+    logic       paused;     // placement error, waiting for a resume
     logic [4:0] spare;
   } conn_flags_t;
 
@@ -757,7 +757,7 @@ package flt_pkg;
 
   typedef struct packed {
     buf_ref_t buffer;
-    logic     keep;  // placed or posted, otherwise free it
+    logic     keep;    // placed or posted, otherwise free it
   } conn_buf_t;
 
   typedef enum logic [2:0] {

@@ -1,0 +1,621 @@
+module tb_conn #(
+    parameter int unsigned BUILD = 2
+);
+
+  import flt_pkg::*;
+  import tb_conn_model_pkg::*;
+
+  localparam cfg_t CFG = build_cfg(BUILD);
+  localparam int unsigned Depth = CFG.conn_count;
+  localparam int unsigned QuarWords = Depth / 32;
+  localparam int unsigned WatchdogCycles = 400_000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned seed;
+  string test_name;
+  int random_events;
+  int errors = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // DUT
+  logic                                    init_done;
+  logic            [                 31:0] tick;
+  logic                                    commit_valid;
+  logic                                    commit_ready;
+  commit_event_t                           commit_data;
+  logic                                    other_valid;
+  logic                                    other_ready;
+  conn_other_t                             other_data;
+  logic                                    cmd_valid;
+  logic                                    cmd_ready;
+  conn_cmd_t                               cmd_data;
+  logic                                    rsp_valid;
+  conn_cmd_rsp_t                           rsp_data;
+  logic                                    dec_valid;
+  conn_decision_t                          dec_data;
+  logic                                    buf_valid;
+  conn_buf_t                               buf_data;
+  logic                                    ack_valid;
+  ack_req_t                                ack_data;
+  logic                                    exc_credit;
+  logic                                    exc_valid;
+  conn_exception_t                         exc_data;
+  logic            [$clog2(QuarWords)-1:0] quar_index;
+  logic            [                 31:0] quar_word;
+  logic            [           ConnBits:0] quar_count;
+  logic                                    stale_pulse;
+  logic                                    quar_drop_pulse;
+  logic                                    exc_drop_pulse;
+  logic                                    corrected_pulse;
+  logic                                    error_pulse;
+
+  flt_conn #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_ni),
+      .init_done_o    (init_done),
+      .tick_i         (tick),
+      .commit_valid_i (commit_valid),
+      .commit_ready_o (commit_ready),
+      .commit_i       (commit_data),
+      .other_valid_i  (other_valid),
+      .other_ready_o  (other_ready),
+      .other_i        (other_data),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_ready_o    (cmd_ready),
+      .cmd_i          (cmd_data),
+      .cmd_rsp_valid_o(rsp_valid),
+      .cmd_rsp_o      (rsp_data),
+      .dec_valid_o    (dec_valid),
+      .dec_o          (dec_data),
+      .buf_valid_o    (buf_valid),
+      .buf_o          (buf_data),
+      .ack_valid_o    (ack_valid),
+      .ack_o          (ack_data),
+      .exc_credit_i   (exc_credit),
+      .exc_valid_o    (exc_valid),
+      .exc_o          (exc_data),
+      .quar_index_i   (quar_index),
+      .quar_word_o    (quar_word),
+      .quar_count_o   (quar_count),
+      .stale_o        (stale_pulse),
+      .quar_drop_o    (quar_drop_pulse),
+      .exc_drop_o     (exc_drop_pulse),
+      .ecc_corrected_o(corrected_pulse),
+      .error_o        (error_pulse)
+  );
+
+  // STIMULUS QUEUES
+  commit_event_t commit_queue                                                            [$];
+  conn_other_t   other_queue                                                             [$];
+  conn_cmd_t     cmd_queue                                                               [$];
+  int unsigned   gap_percent = 0;  // chance of holding back a ready item
+  int unsigned   credit_percent = 0;
+  int            credits_to_give = 0;
+  bit            present_in_reset = 0;  // hold the first commit valid across the release
+
+  // Every accepted item waits here until its check stage, when the model runs
+  typedef struct {
+    request_t    request;
+    int unsigned accepted;
+  } pending_t;
+
+  pending_t        pending      [$];
+  expect_t         expected     [$];
+  int unsigned     last_accept  [int];  // per connection, for safe fault injection
+  int              outstanding  [int];  // generated items the model has not run yet
+  conn_outcome_e   seen_outcomes[$];
+  ack_req_t        seen_acks    [$];
+  conn_cmd_rsp_t   seen_rsps    [$];
+  conn_exception_t seen_excs    [$];
+  conn_decision_t  seen_decs    [$];
+  int unsigned     accept_cycles[$];
+
+  // counts from the DUT and from the model
+  int dut_stale, dut_quar_drop, dut_exc_drop, dut_corrected, dut_error;
+  int exp_stale, exp_quar_drop, exp_exc_drop, exp_corrected, exp_error;
+  int outcome_count[16];
+  int near_pairs;  // same connection two cycles after its previous event
+  int far_pairs;  // same connection four cycles after
+
+  function automatic int id_of(request_t r);
+    case (r.source)
+      SRC_COMMIT: return int'(r.commit.conn.id);
+      SRC_OTHER: return int'(r.other.conn.id);
+      default: return int'(r.cmd.id);
+    endcase
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  // DRIVERS AND MODEL CLOCK
+  always @(posedge clk) begin
+    request_t r;
+    if (!rst_ni) begin
+      commit_valid <= present_in_reset && commit_queue.size() > 0;
+      commit_data  <= commit_queue[0];
+      other_valid  <= 1'b0;
+      cmd_valid    <= 1'b0;
+      exc_credit   <= 1'b0;
+    end else begin
+      r.source = SRC_COMMIT;
+      r.commit = '0;
+      r.other = '0;
+      r.cmd = '0;
+      r.tick = tick;
+      if (commit_valid && commit_ready) begin
+        r.source = SRC_COMMIT;
+        r.commit = commit_data;
+        pending.push_back('{request: r, accepted: cycle});
+        void'(commit_queue.pop_front());
+      end
+      if (other_valid && other_ready) begin
+        r.source = SRC_OTHER;
+        r.other  = other_data;
+        pending.push_back('{request: r, accepted: cycle});
+        void'(other_queue.pop_front());
+      end
+      if (cmd_valid && cmd_ready) begin
+        r.source = SRC_CMD;
+        r.cmd = cmd_data;
+        pending.push_back('{request: r, accepted: cycle});
+        void'(cmd_queue.pop_front());
+      end
+      if (pending.size() > 0 && pending[$].accepted == cycle) begin
+        if (last_accept.exists(id_of(pending[$].request))) begin
+          if (last_accept[id_of(pending[$].request)] + 2 == cycle) near_pairs++;
+          if (last_accept[id_of(pending[$].request)] + 4 == cycle) far_pairs++;
+        end
+        last_accept[id_of(pending[$].request)] = cycle;
+        accept_cycles.push_back(cycle);
+      end
+
+      // credits given in this cycle count for events accepted two cycles ago
+      if (exc_credit) tb_conn_model_pkg::credits++;
+      if (pending.size() > 0 && pending[0].accepted + 2 == cycle) begin
+        expected.push_back(process(pending[0].request));
+        outstanding[id_of(pending[0].request)]--;
+        void'(pending.pop_front());
+      end
+
+      // present the next items
+      if (!(commit_valid && !commit_ready)) begin
+        commit_valid <= commit_queue.size() > 0 && $urandom_range(99) >= gap_percent;
+        commit_data  <= commit_queue[0];
+      end
+      if (!(other_valid && !other_ready)) begin
+        other_valid <= other_queue.size() > 0 && $urandom_range(99) >= gap_percent;
+        other_data  <= other_queue[0];
+      end
+      if (!(cmd_valid && !cmd_ready)) begin
+        cmd_valid <= cmd_queue.size() > 0 && $urandom_range(99) >= gap_percent;
+        cmd_data  <= cmd_queue[0];
+      end
+      exc_credit <= credits_to_give > 0 || $urandom_range(99) < credit_percent;
+      if (credits_to_give > 0) credits_to_give--;
+    end
+  end
+
+  always @(posedge clk) tick <= tick + 32'd3;
+
+  // CHECKER
+  // Outputs of one event appear together, in event order.
+  always @(posedge clk) begin
+    expect_t e;
+    if (rst_ni) begin
+      dut_stale += int'(stale_pulse);
+      dut_quar_drop += int'(quar_drop_pulse);
+      dut_exc_drop += int'(exc_drop_pulse);
+      dut_corrected += int'(corrected_pulse);
+      dut_error += int'(error_pulse);
+      if (dec_valid || rsp_valid) begin
+        if (expected.size() == 0) begin
+          fail("output without an expected event");
+        end else begin
+          e = expected.pop_front();
+          exp_stale += int'(e.stale);
+          exp_quar_drop += int'(e.quar_drop);
+          exp_exc_drop += int'(e.exc_drop);
+          exp_corrected += int'(e.corrected);
+          exp_error += int'(e.error);
+          if (dec_valid !== e.dec_valid || rsp_valid !== e.rsp_valid) fail("event type differs");
+          if (dec_valid) begin
+            seen_outcomes.push_back(dec_data.outcome);
+            seen_decs.push_back(dec_data);
+            outcome_count[dec_data.outcome]++;
+            if (dec_data !== e.dec) begin
+              fail($sformatf(
+                   "decision conn %0d: got outcome %s rcv_nxt %h snd_una %h, expected %s rcv_nxt %h snd_una %h",
+                   dec_data.conn.id,
+                   dec_data.outcome.name(),
+                   dec_data.rcv_nxt,
+                   dec_data.snd_una,
+                   e.dec.outcome.name(),
+                   e.dec.rcv_nxt,
+                   e.dec.snd_una
+                   ));
+            end
+          end
+          if (buf_valid !== e.buf_valid || (buf_valid && buf_data !== e.buffer))
+            fail("buffer output differs");
+          if (ack_valid !== e.ack_valid || (ack_valid && ack_data !== e.ack)) begin
+            fail($sformatf(
+                 "ACK request differs: got %0d ack %h win %h imm %0d ecr %h val %h, expected %0d ack %h win %h imm %0d ecr %h val %h",
+                 ack_valid,
+                 ack_data.ack,
+                 ack_data.window,
+                 ack_data.immediate,
+                 ack_data.ts_ecr,
+                 ack_data.ts_val,
+                 e.ack_valid,
+                 e.ack.ack,
+                 e.ack.window,
+                 e.ack.immediate,
+                 e.ack.ts_ecr,
+                 e.ack.ts_val
+                 ));
+          end
+          if (ack_valid) seen_acks.push_back(ack_data);
+          if (exc_valid !== e.exc_valid) fail("exception post differs");
+          else if (exc_valid) begin
+            seen_excs.push_back(exc_data);
+            if (exc_data.reason == EXC_QUARANTINE) begin
+              e.exc.state = exc_data.state;  // read with a double-bit error
+            end
+            if (exc_data !== e.exc)
+              fail($sformatf("exception record differs, reason %s", exc_data.reason.name()));
+          end
+          if (rsp_valid) begin
+            seen_rsps.push_back(rsp_data);
+            if (rsp_data.quarantined) e.rsp.state = rsp_data.state;
+            if (rsp_data !== e.rsp) begin
+              fail($sformatf(
+                   "command response differs: op %s status %s gen %0d, expected %s gen %0d",
+                   rsp_data.op.name(),
+                   rsp_data.status.name(),
+                   rsp_data.gen,
+                   e.rsp.status.name(),
+                   e.rsp.gen
+                   ));
+            end
+          end
+        end
+      end else if (buf_valid || ack_valid || exc_valid) begin
+        fail("output without a decision");
+      end
+    end
+  end
+
+  // STIMULUS BUILDERS
+  typedef struct {
+    gen_t        gen;
+    bit          ts_on;
+    logic [15:0] window;
+    seq_t        next_seq;
+    seq_t        ack;
+    logic [31:0] ts;
+  } peer_t;
+
+  peer_t peers[int];
+
+  function automatic conn_block_t make_block(int id, bit ts_on);
+    conn_block_t b;
+    b = '0;
+    b.ts_on = ts_on;
+    b.sack_ok = 1'($urandom_range(1));
+    b.rcv_nxt = $urandom;
+    b.irs = b.rcv_nxt - 1;
+    b.iss = $urandom;
+    b.snd_una = b.iss + 1;
+    b.snd_nxt = b.snd_una + 32'h0010_0000;
+    b.snd_wscale = 4'($urandom_range(7));
+    b.rcv_wscale = 4'($urandom_range(7));
+    b.snd_wnd = 32'($urandom_range(1024, 65535)) << b.snd_wscale;
+    b.mss = 16'($urandom_range(0, 3) == 0 ? $urandom_range(536, 8960) : 1460);
+    b.ts_recent = $urandom;
+    b.ts_offset = $urandom;
+    b.cwnd = 32'd14600;
+    b.ssthresh = 32'hffff_ffff;
+    b.rcv_ring_log2 = 5'($urandom_range(20, 24));
+    b.send_tail = b.snd_una;
+    b.rcv_credit = b.rcv_nxt;
+    return b;
+  endfunction
+
+  task automatic send_cmd(conn_cmd_op_e op, int id, conn_block_t block = '0, bit resume = 0);
+    conn_cmd_t c;
+    c = '{op: op, id: conn_id_t'(id), resume: resume, block: block};
+    cmd_queue.push_back(c);
+    outstanding[id]++;
+  endtask
+
+  // Installs a connection and its peer shadow
+  task automatic install(int id, bit ts_on);
+    conn_block_t b;
+    b = make_block(id, ts_on);
+    send_cmd(CMD_INSTALL, id, b);
+    peers[id] = '{
+        gen: read_state(id).gen + 1'b1,
+        ts_on: ts_on,
+        window: 16'(b.snd_wnd >> b.snd_wscale),
+        next_seq: b.rcv_nxt,
+        ack: b.snd_una,
+        ts: b.ts_recent + 1
+    };
+  endtask
+
+  function automatic commit_event_t make_commit(int id, seq_t seq, seq_t ack, int length,
+                                                logic [7:0] flags, logic [31:0] ts);
+    commit_event_t c;
+    peer_t         p;
+    p = peers[id];
+    c = '0;
+    c.conn = '{gen: p.gen, id: conn_id_t'(id)};
+    c.hdr.port = port_t'($urandom_range(3));
+    c.hdr.cls = CLS_TCP;
+    c.hdr.payload_len = frame_len_t'(length);
+    c.hdr.payload_offset = p.ts_on ? 8'd66 : 8'd54;
+    c.hdr.tcp.seq = seq;
+    c.hdr.tcp.ack = ack;
+    c.hdr.tcp.word4 = {p.ts_on ? 4'd8 : 4'd5, 4'd0, flags, p.window};
+    c.hdr.tcp.ts_valid = p.ts_on;
+    c.hdr.tcp.ts_val = ts;
+    c.verdict = '{
+        frame_len: frame_len_t'(length + 70),
+        fcs_ok: 1,
+        ip_csum_ok: 1,
+        l4_csum_ok: 1,
+        len_ok: 1,
+        truncated: 0,
+        mac_error: 0,
+        l4_sum: '0
+    };
+    c.buffer = '{
+        dropped: 0,
+        provisional: 0,
+        buffer: '{pool: pool_t'(length > 200 ? 1 : 0), num: buf_num_t'($urandom)},
+        length: frame_len_t'(length + 70)
+    };
+    return c;
+  endfunction
+
+  // In-order data from the peer shadow
+  task automatic send_data(int id, int length, bit psh = 0);
+    commit_event_t c;
+    c = make_commit(id, peers[id].next_seq, peers[id].ack, length, psh ? 8'h18 : 8'h10,
+                    peers[id].ts);
+    commit_queue.push_back(c);
+    outstanding[id]++;
+    peers[id].next_seq += seq_t'(length);
+    peers[id].ts += 32'($urandom_range(2));
+  endtask
+
+  task automatic send_pure_ack(int id, int advance);
+    commit_event_t c;
+    peers[id].ack += seq_t'(advance);
+    c = make_commit(id, peers[id].next_seq, peers[id].ack, 0, 8'h10, peers[id].ts);
+    commit_queue.push_back(c);
+    outstanding[id]++;
+  endtask
+
+  task automatic send_raw(commit_event_t c);
+    commit_queue.push_back(c);
+    outstanding[int'(c.conn.id)]++;
+  endtask
+
+  task automatic send_other(event_kind_e kind, int id, seq_t seq, int gen_delta = 0);
+    conn_other_t o;
+    o = '{
+        kind: kind,
+        conn: '{gen: gen_t'(read_state(id).gen + gen_delta), id: conn_id_t'(id)},
+        seq: seq
+    };
+    other_queue.push_back(o);
+    outstanding[id]++;
+  endtask
+
+  task automatic wait_idle();
+    do
+      @(posedge clk);
+    while (commit_queue.size() + other_queue.size() + cmd_queue.size() + pending.size() +
+           expected.size() > 0 || commit_valid || other_valid || cmd_valid);
+    repeat (8) @(posedge clk);
+  endtask
+
+  // Flips stored code bits of a connection away from its own write-backs
+  task automatic inject(int id, bit double_error);
+    int unsigned lane;
+    int unsigned first;
+    int unsigned second;
+    // Only a clean lane is hit, so that no lane holds more than two flipped bits
+    lane = double_error ? $urandom_range(1, ConnStateLanes - 1) :
+        $urandom_range(ConnStateLanes - 1);
+    if (flips.exists(id) && flips[id][lane] != '0) return;
+    first  = $urandom_range(EccCodeBits - 1);
+    second = (first + $urandom_range(1, EccCodeBits - 1)) % EccCodeBits;
+    // At a falling edge every accept of the last rising edge is recorded
+    do @(negedge clk); while (last_accept.exists(id) && last_accept[id] + 6 > cycle);
+    dut.u_state.flip_bit(id, lane * EccCodeBits + first);
+    flip(id, lane, first);
+    if (double_error) begin
+      dut.u_state.flip_bit(id, lane * EccCodeBits + second);
+      flip(id, lane, second);
+    end
+  endtask
+
+  task automatic expect_outcomes(string label, conn_outcome_e wanted[$]);
+    if (seen_outcomes.size() != wanted.size()) begin
+      fail($sformatf("%s: %0d decisions, expected %0d", label, seen_outcomes.size(), wanted.size()
+           ));
+    end else begin
+      foreach (wanted[i]) begin
+        if (seen_outcomes[i] != wanted[i]) begin
+          fail($sformatf(
+               "%s: decision %0d is %s, expected %s",
+               label,
+               i,
+               seen_outcomes[i].name(),
+               wanted[i].name()
+               ));
+        end
+      end
+    end
+    seen_outcomes.delete();
+  endtask
+
+  function automatic conn_state_t last_retrieved();
+    return seen_rsps[$].state;
+  endfunction
+
+  // Reset in traffic. With an event, a commit is valid in the first cycle after the release.
+  task automatic do_reset(int unsigned cycles, bit with_event);
+    commit_event_t c;
+    rst_ni <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    commit_queue.delete();
+    other_queue.delete();
+    cmd_queue.delete();
+    pending.delete();
+    expected.delete();
+    last_accept.delete();
+    outstanding.delete();
+    peers.delete();
+    seen_outcomes.delete();
+    credits_to_give = 0;
+    reset_model();
+    check_counts();
+    if (with_event) begin
+      c = '0;
+      c.conn.id = conn_id_t'($urandom_range(Depth - 1));
+      c.hdr.payload_len = frame_len_t'(100);
+      c.hdr.tcp.word4 = 32'h5010_ffff;
+      c.verdict = '{
+          frame_len: frame_len_t'(170),
+          fcs_ok: 1,
+          ip_csum_ok: 1,
+          l4_csum_ok: 1,
+          len_ok: 1,
+          truncated: 0,
+          mac_error: 0,
+          l4_sum: '0
+      };
+      c.buffer.buffer.num = buf_num_t'($urandom);
+      send_raw(c);
+      present_in_reset = 1;
+    end
+    @(negedge clk);
+    rst_ni <= 1'b1;
+    @(posedge clk);
+    present_in_reset = 0;
+  endtask
+
+  function automatic void check_counts();
+    if (dut_stale != exp_stale || dut_quar_drop != exp_quar_drop || dut_exc_drop != exp_exc_drop ||
+        dut_corrected != exp_corrected || dut_error != exp_error) begin
+      fail($sformatf(
+           "counts stale %0d/%0d quarantine %0d/%0d exception %0d/%0d corrected %0d/%0d error %0d/%0d",
+           dut_stale,
+           exp_stale,
+           dut_quar_drop,
+           exp_quar_drop,
+           dut_exc_drop,
+           exp_exc_drop,
+           dut_corrected,
+           exp_corrected,
+           dut_error,
+           exp_error
+           ));
+    end
+    dut_stale = 0;
+    dut_quar_drop = 0;
+    dut_exc_drop = 0;
+    dut_corrected = 0;
+    dut_error = 0;
+    exp_stale = 0;
+    exp_quar_drop = 0;
+    exp_exc_drop = 0;
+    exp_corrected = 0;
+    exp_error = 0;
+  endfunction
+
+  task automatic check_quarantine();
+    int count;
+    count = 0;
+    for (int word = 0; word < QuarWords; word++) begin
+      quar_index <= word[$clog2(QuarWords)-1:0];
+      repeat (2) @(posedge clk);
+      @(negedge clk);
+      for (int b = 0; b < 32; b++) begin
+        if (quar_word[b] != is_quarantined(word * 32 + b)) begin
+          fail($sformatf("quarantine bit of connection %0d is %0d", word * 32 + b, quar_word[b]));
+        end
+        count += int'(is_quarantined(word * 32 + b));
+      end
+    end
+    if (int'(quar_count) != count)
+      fail($sformatf("quarantine count %0d, expected %0d", quar_count, count));
+  endtask
+
+  task automatic start();
+    rst_ni <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_ni <= 1'b1;
+    @(posedge init_done);
+    @(posedge clk);
+  endtask
+
+  `include "tb_conn_tests.svh"
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+    void'($urandom(seed));
+    tick = $urandom;
+    quar_index = '0;
+    commit_valid = 1'b0;
+    other_valid = 1'b0;
+    cmd_valid = 1'b0;
+    exc_credit = 1'b0;
+    reset_model();
+    start();
+    if (!$value$plusargs("events=%d", random_events)) random_events = 3000;
+    case (test_name)
+      "directed": test_directed();
+      "random": test_random(random_events);
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_idle();
+    check_quarantine();
+    check_counts();
+    $display(
+        "outcomes: complete %0d ack %0d reject %0d paws %0d exception %0d exc_drop %0d stale %0d quarantine %0d stopped %0d rollback %0d credit %0d",
+        outcome_count[DEC_COMPLETE], outcome_count[DEC_ACK], outcome_count[DEC_REJECT],
+        outcome_count[DEC_PAWS], outcome_count[DEC_EXCEPTION], outcome_count[DEC_EXC_DROP],
+        outcome_count[DEC_STALE], outcome_count[DEC_QUARANTINE], outcome_count[DEC_STOPPED],
+        outcome_count[DEC_ROLLBACK], outcome_count[DEC_CREDIT]);
+    $display("same connection at distance 2: %0d, at distance 4: %0d", near_pairs, far_pairs);
+    if (near_pairs == 0 || far_pairs == 0) fail("no back-to-back events on one connection");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

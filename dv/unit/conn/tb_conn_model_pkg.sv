@@ -1,0 +1,368 @@
+package tb_conn_model_pkg;
+
+  import flt_pkg::*;
+
+  typedef enum int {
+    SRC_COMMIT,
+    SRC_OTHER,
+    SRC_CMD
+  } source_e;
+
+  typedef struct {
+    source_e       source;
+    commit_event_t commit;
+    conn_other_t   other;
+    conn_cmd_t     cmd;
+    logic [31:0]   tick;
+  } request_t;
+
+  typedef struct {
+    bit              dec_valid;
+    conn_decision_t  dec;
+    bit              buf_valid;
+    conn_buf_t       buffer;
+    bit              ack_valid;
+    ack_req_t        ack;
+    bit              exc_valid;
+    conn_exception_t exc;
+    bit              rsp_valid;
+    conn_cmd_rsp_t   rsp;
+    bit              stale;
+    bit              quar_drop;
+    bit              exc_drop;
+    bit              corrected;
+    bit              error;
+  } expect_t;
+
+  typedef logic [ConnStateLanes-1:0][EccCodeBits-1:0] flip_map_t;
+
+  // MODEL STATE
+  // The state RAM is cleared after reset, so an absent entry reads as zero.
+  conn_state_t state[int];
+  bit quarantined[int];
+  flip_map_t flips[int];  // code bits flipped in the stored word, by lane
+  int credits;
+
+  function automatic void reset_model();
+    state.delete();
+    quarantined.delete();
+    flips.delete();
+    credits = 0;
+  endfunction
+
+  function automatic conn_state_t read_state(int id);
+    return state.exists(id) ? state[id] : '0;
+  endfunction
+
+  function automatic bit is_quarantined(int id);
+    return quarantined.exists(id) && quarantined[id];
+  endfunction
+
+  // Worst error in the stored word: 0 none, 1 single-bit, 2 double-bit
+  function automatic int fault_of(int id);
+    int worst;
+    worst = 0;
+    if (flips.exists(id)) begin
+      for (int lane = 0; lane < ConnStateLanes; lane++) begin
+        if ($countones(flips[id][lane]) > worst) worst = $countones(flips[id][lane]);
+      end
+    end
+    return worst;
+  endfunction
+
+  function automatic bit has_single(int id);
+    if (flips.exists(id)) begin
+      for (int lane = 0; lane < ConnStateLanes; lane++) begin
+        if ($countones(flips[id][lane]) == 1) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void flip(int id, int unsigned lane, int unsigned bit_index);
+    if (!flips.exists(id)) flips[id] = '0;
+    flips[id][lane][bit_index] = !flips[id][lane][bit_index];
+  endfunction
+
+  function automatic bit seq_before(logic [31:0] a, logic [31:0] b);
+    return $signed(a - b) < 0;
+  endfunction
+
+  function automatic logic [15:0] advertise(logic [31:0] limit, logic [31:0] ack,
+                                            logic [3:0] scale);
+    logic [31:0] room;
+    room = limit - ack;
+    if ($signed(room) < 0) return 16'd0;
+    room = room >> scale;
+    return room > 32'hffff ? 16'hffff : room[15:0];
+  endfunction
+
+  // COMMIT
+  function automatic void commit(ref expect_t e, ref conn_state_t n, input conn_state_t s,
+                                 input request_t r, input bit dropped);
+    commit_event_t c;
+    logic [7:0]    flags;
+    logic [31:0]   end_seq;
+    bit stale, verdict_ok, paws_fail, word_match, seq_match, fits, data_hit, ack_hit;
+    bit full, psh, ts_update, immediate;
+    conn_outcome_e outcome;
+    exc_reason_e   reason;
+
+    c = r.commit;
+    flags = c.hdr.tcp.word4[23:16];
+    psh = flags[TcpPsh];
+    end_seq = c.hdr.tcp.seq + 32'(c.hdr.payload_len);
+    stale = !s.flags.installed || s.gen != c.conn.gen;
+    verdict_ok = c.verdict.fcs_ok && c.verdict.ip_csum_ok && c.verdict.l4_csum_ok &&
+        c.verdict.len_ok && !c.verdict.truncated && !c.verdict.mac_error && !c.buffer.dropped;
+    paws_fail = s.flags.ts_on && !flags[TcpRst] &&
+        (!c.hdr.tcp.ts_valid || seq_before(c.hdr.tcp.ts_val, s.ts_recent));
+    word_match = {c.hdr.tcp.word4[31:20], 1'b0, c.hdr.tcp.word4[18:0]} == s.expected_word;
+    seq_match = c.hdr.tcp.seq == s.rcv_nxt;
+    fits = !seq_before(s.rcv_limit, end_seq);
+    data_hit = c.hdr.payload_len != 0 && word_match && seq_match && fits &&
+        c.hdr.tcp.ack == s.snd_una;
+    ack_hit = c.hdr.payload_len == 0 && word_match && seq_match &&
+        seq_before(s.snd_una, c.hdr.tcp.ack) && !seq_before(s.snd_nxt, c.hdr.tcp.ack);
+
+    if (flags[TcpRst] && seq_match) reason = EXC_RST;
+    else if (flags[TcpSyn]) reason = EXC_SYN;
+    else if (flags[TcpFin] && seq_match) reason = EXC_FIN;
+    else if (flags[TcpUrg]) reason = EXC_URG;
+    else reason = EXC_UNCLASSIFIED;
+
+    if (dropped) outcome = DEC_QUARANTINE;
+    else if (stale) outcome = DEC_STALE;
+    else if (!verdict_ok) outcome = DEC_REJECT;
+    else if (s.flags.fin_seen || s.flags.rst_seen || s.flags.paused) outcome = DEC_STOPPED;
+    else if (paws_fail) outcome = DEC_PAWS;
+    else if (data_hit) outcome = DEC_COMPLETE;
+    else if (ack_hit) outcome = DEC_ACK;
+    else if (credits > 0) outcome = DEC_EXCEPTION;
+    else outcome = DEC_EXC_DROP;
+
+    full = s.mss != 0 && c.hdr.payload_len >= s.mss;
+    immediate = psh || (full && s.flags.ack_owed);
+    ts_update = s.flags.ts_on && !seq_before(s.last_ack, c.hdr.tcp.seq);
+
+    // state
+    if (outcome == DEC_COMPLETE || outcome == DEC_ACK) begin
+      if (ts_update) n.ts_recent = c.hdr.tcp.ts_val;
+      n.snd_wnd = 32'(c.hdr.tcp.word4[15:0]) << s.snd_wscale;
+    end
+    if (outcome == DEC_COMPLETE) begin
+      n.rcv_nxt = end_seq;
+      if (immediate) begin
+        n.flags.ack_owed = 0;
+        n.last_ack = end_seq;
+      end else if (full) n.flags.ack_owed = 1;
+    end
+    if (outcome == DEC_ACK) n.snd_una = c.hdr.tcp.ack;
+    if (outcome == DEC_PAWS && c.hdr.tcp.ts_valid) begin
+      n.flags.ack_owed = 0;
+      n.last_ack = s.rcv_nxt;
+    end
+    if (outcome == DEC_EXCEPTION) begin
+      credits--;
+      if (reason == EXC_RST) n.flags.rst_seen = 1;
+      if (reason == EXC_FIN) n.flags.fin_seen = 1;
+      e.exc_valid = 1;
+      e.exc = '{
+          reason: reason,
+          conn: c.conn,
+          port: c.hdr.port,
+          has_frame: 1,
+          buffer: c.buffer.buffer,
+          frame_len: c.verdict.frame_len,
+          ip_csum_ok: c.verdict.ip_csum_ok,
+          l4_csum_ok: c.verdict.l4_csum_ok,
+          len_ok: c.verdict.len_ok,
+          state: s
+      };
+    end
+
+    // decision and buffer
+    e.dec_valid = 1;
+    e.dec = '{
+        kind: EV_COMMIT,
+        conn: c.conn,
+        outcome: outcome,
+        seq: c.hdr.tcp.seq,
+        end_seq: end_seq,
+        rcv_nxt: dropped ? '0 : n.rcv_nxt,
+        snd_una: dropped ? '0 : n.snd_una,
+        payload_offset: c.hdr.payload_offset,
+        payload_len: c.hdr.payload_len,
+        buffer: c.buffer
+    };
+    e.buf_valid = !c.buffer.dropped;
+    e.buffer = '{
+        buffer: c.buffer.buffer,
+        keep: (outcome == DEC_COMPLETE && c.hdr.payload_len != 0) || outcome == DEC_EXCEPTION
+    };
+    e.stale = outcome == DEC_STALE;
+    e.quar_drop = outcome == DEC_QUARANTINE;
+    e.exc_drop = outcome == DEC_EXC_DROP;
+
+    // ACK request
+    if (outcome == DEC_COMPLETE || (outcome == DEC_PAWS && c.hdr.tcp.ts_valid)) begin
+      e.ack_valid = 1;
+      e.ack = '0;
+      e.ack.conn = c.conn;
+      e.ack.ack = outcome == DEC_COMPLETE ? end_seq : s.rcv_nxt;
+      e.ack.immediate = outcome == DEC_PAWS || immediate;
+      e.ack.window = advertise(s.rcv_limit, e.ack.ack, s.rcv_wscale);
+      e.ack.ts_valid = s.flags.ts_on;
+      e.ack.ts_val = r.tick + s.ts_offset;
+      e.ack.ts_ecr = n.ts_recent;
+      e.ack.seq = s.snd_nxt;
+    end
+  endfunction
+
+  // OTHER EVENTS
+  function automatic void other(ref expect_t e, ref conn_state_t n, input conn_state_t s,
+                                input request_t r, input bit dropped);
+    conn_outcome_e outcome;
+    if (dropped) outcome = DEC_QUARANTINE;
+    else if (!s.flags.installed || s.gen != r.other.conn.gen) outcome = DEC_STALE;
+    else if (r.other.kind == EV_CREDIT) outcome = DEC_CREDIT;
+    else outcome = DEC_ROLLBACK;
+    if (outcome == DEC_ROLLBACK) begin
+      n.rcv_nxt = r.other.seq;
+      n.flags.ack_owed = 0;
+      if (r.other.kind == EV_PLACE_FAIL) n.flags.paused = 1;
+    end
+    if (outcome == DEC_CREDIT) n.rcv_limit = r.other.seq + (32'd1 << s.rcv_ring_log2);
+    e.dec_valid = 1;
+    e.dec = '0;
+    e.dec.kind = r.other.kind;
+    e.dec.conn = r.other.conn;
+    e.dec.outcome = outcome;
+    e.dec.seq = r.other.seq;
+    e.dec.end_seq = r.other.seq;
+    e.dec.rcv_nxt = dropped ? '0 : n.rcv_nxt;
+    e.dec.snd_una = dropped ? '0 : n.snd_una;
+    e.stale = outcome == DEC_STALE;
+    e.quar_drop = outcome == DEC_QUARANTINE;
+  endfunction
+
+  // COMMANDS
+  function automatic void command(ref expect_t e, ref conn_state_t n, input conn_state_t s,
+                                  input request_t r, input bit quar, input bit bad);
+    conn_cmd_t   m;
+    conn_block_t b;
+    bit          ok;
+    m = r.cmd;
+    b = m.block;
+    case (m.op)
+      CMD_INSTALL: begin
+        ok = !s.flags.installed && !quar && !bad;
+        if (ok) begin
+          n = '0;
+          n.flags.installed = 1;
+          n.flags.ts_on = b.ts_on;
+          n.flags.sack_ok = b.sack_ok;
+          n.gen = s.gen + 1;
+          n.mss = b.mss;
+          n.rcv_nxt = b.rcv_nxt;
+          n.snd_una = b.snd_una;
+          n.snd_nxt = b.snd_nxt;
+          n.snd_wnd = b.snd_wnd;
+          n.expected_word = {b.ts_on ? 4'd8 : 4'd5, 4'd0, 8'h10, 16'(b.snd_wnd >> b.snd_wscale)};
+          n.ts_recent = b.ts_recent;
+          n.ts_offset = b.ts_offset;
+          n.irs = b.irs;
+          n.iss = b.iss;
+          n.cwnd = b.cwnd;
+          n.ssthresh = b.ssthresh;
+          n.last_ack = b.rcv_nxt;
+          n.rcv_limit = b.rcv_credit + (32'd1 << b.rcv_ring_log2);
+          n.send_tail = b.send_tail;
+          n.snd_wscale = b.snd_wscale;
+          n.rcv_wscale = b.rcv_wscale;
+          n.rcv_ring_log2 = b.rcv_ring_log2;
+        end
+      end
+      CMD_MODIFY: begin
+        ok = s.flags.installed && !quar && !bad;
+        if (ok && m.resume) n.flags.paused = 0;
+      end
+      CMD_RETRIEVE: begin
+        ok = s.flags.installed || quar || bad;
+        if (ok) n.flags.installed = 0;
+      end
+      default: begin
+        ok = s.flags.installed || quar || fault_of(int'(m.id)) == 2;
+        if (ok) begin
+          n = '0;
+          n.gen = s.gen + 1;
+        end
+      end
+    endcase
+    e.rsp_valid = 1;
+    e.rsp = '{
+        op: m.op,
+        id: m.id,
+        status: ok ? CMD_OK : CMD_BAD_CONN,
+        gen: n.gen,
+        quarantined: quar || bad,
+        state: m.op == CMD_RETRIEVE ? s : n
+    };
+  endfunction
+
+  // ONE EVENT
+  function automatic expect_t process(request_t r);
+    expect_t     e;
+    int          id;
+    conn_state_t s;
+    conn_state_t n;
+    bit          quar;
+    bit          bad;
+    bit          is_abort;
+    bit          writes;
+
+    e = '{default: 0};
+    case (r.source)
+      SRC_COMMIT: id = int'(r.commit.conn.id);
+      SRC_OTHER: id = int'(r.other.conn.id);
+      default: id = int'(r.cmd.id);
+    endcase
+    s = read_state(id);
+    n = s;
+    quar = is_quarantined(id);
+    is_abort = r.source == SRC_CMD && r.cmd.op == CMD_ABORT;
+    bad = !quar && fault_of(id) == 2 && !is_abort;
+    writes = is_abort || (!quar && fault_of(id) != 2);
+    e.corrected = !quar && has_single(id);
+    e.error = bad;
+
+    case (r.source)
+      SRC_COMMIT: commit(e, n, s, r, quar || bad);
+      SRC_OTHER: other(e, n, s, r, quar || bad);
+      default: command(e, n, s, r, quar, bad);
+    endcase
+
+    if (bad) begin
+      quarantined[id] = 1;
+      if (credits > 0) begin
+        credits--;
+        e.exc_valid = 1;
+        e.exc = '0;
+        e.exc.reason = EXC_QUARANTINE;
+        e.exc.conn = r.source == SRC_COMMIT ? r.commit.conn :
+            r.source == SRC_OTHER ? r.other.conn : '{
+            gen: '0,
+            id: r.cmd.id
+        };
+        e.exc.port = r.source == SRC_COMMIT ? r.commit.hdr.port : '0;
+      end
+    end
+    if (is_abort && e.rsp.status == CMD_OK) quarantined[id] = 0;
+    if (writes) begin
+      state[id] = n;
+      flips.delete(id);
+    end
+    return e;
+  endfunction
+
+endpackage

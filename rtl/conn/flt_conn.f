@@ -1,0 +1,4 @@
+rtl/conn/flt_conn_pkg.sv
+rtl/conn/flt_conn_arb.sv
+rtl/conn/flt_conn_decide.sv
+rtl/conn/flt_conn.sv

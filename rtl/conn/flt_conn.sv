@@ -1,0 +1,462 @@
+// Connection state pipeline with header prediction, one event every two cycles.
+module flt_conn #(
+    parameter flt_pkg::cfg_t CFG = flt_pkg::CFG_100G,
+    localparam int unsigned QuarIndexBits = $clog2(CFG.conn_count / 32)
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    output logic                                           init_done_o,
+    input  logic                     [               31:0] tick_i,
+    // events
+    input  logic                                           commit_valid_i,
+    output logic                                           commit_ready_o,
+    input  flt_pkg::commit_event_t                         commit_i,
+    input  logic                                           other_valid_i,
+    output logic                                           other_ready_o,
+    input  flt_pkg::conn_other_t                           other_i,
+    input  logic                                           cmd_valid_i,
+    output logic                                           cmd_ready_o,
+    input  flt_pkg::conn_cmd_t                             cmd_i,
+    output logic                                           cmd_rsp_valid_o,
+    output flt_pkg::conn_cmd_rsp_t                         cmd_rsp_o,
+    // decisions
+    output logic                                           dec_valid_o,
+    output flt_pkg::conn_decision_t                        dec_o,
+    output logic                                           buf_valid_o,
+    output flt_pkg::conn_buf_t                             buf_o,
+    output logic                                           ack_valid_o,
+    output flt_pkg::ack_req_t                              ack_o,
+    // exceptions
+    input  logic                                           exc_credit_i,
+    output logic                                           exc_valid_o,
+    output flt_pkg::conn_exception_t                       exc_o,
+    // quarantine and counts
+    input  logic                     [  QuarIndexBits-1:0] quar_index_i,
+    output logic                     [               31:0] quar_word_o,
+    output logic                     [flt_pkg::ConnBits:0] quar_count_o,
+    output logic                                           stale_o,
+    output logic                                           quar_drop_o,
+    output logic                                           exc_drop_o,
+    output logic                                           ecc_corrected_o,
+    output logic                                           error_o
+);
+
+  import flt_pkg::*;
+  import flt_conn_pkg::*;
+
+  localparam int unsigned Depth = CFG.conn_count;
+  localparam int unsigned AddrBits = $clog2(Depth);
+  localparam int unsigned StateBits = $bits(conn_state_t);
+  localparam int unsigned CreditBits = 16;
+
+  typedef logic [AddrBits-1:0] addr_t;
+
+  // INIT AND SLOT
+  // The state RAM is cleared after reset so that every connection starts uninstalled with generation zero.
+  logic  init_busy;
+  addr_t init_addr;
+  logic  slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy <= 1'b1;
+      init_addr <= '0;
+      slot      <= 1'b0;
+    end else begin
+      if (init_busy) begin
+        init_addr <= init_addr + 1'b1;
+        if (32'(init_addr) == Depth - 1) init_busy <= 1'b0;
+      end
+      slot <= !slot;
+    end
+  end
+
+  assign init_done_o = !init_busy;
+
+  // ARBITER
+  logic        issue;
+  conn_event_t issue_event;
+  logic        cmd_pending;
+  conn_cmd_t   cmd_held;
+  logic        arb_cmd_ready;
+
+  flt_conn_arb u_arb (
+      .slot_i        (slot && !init_busy),
+      .tick_i        (tick_i),
+      .commit_valid_i(commit_valid_i),
+      .commit_ready_o(commit_ready_o),
+      .commit_i      (commit_i),
+      .other_valid_i (other_valid_i),
+      .other_ready_o (other_ready_o),
+      .other_i       (other_i),
+      .cmd_valid_i   (cmd_valid_i && !cmd_pending),
+      .cmd_ready_o   (arb_cmd_ready),
+      .cmd_id_i      (cmd_i.id),
+      .issue_o       (issue),
+      .event_o       (issue_event)
+  );
+
+  assign cmd_ready_o = arb_cmd_ready && !cmd_pending;
+
+  // STATE RAM
+  logic  [     StateBits-1:0] ram_rdata;
+  logic  [ConnStateLanes-1:0] ram_corrected;
+  logic  [ConnStateLanes-1:0] ram_uncorrectable;
+  logic                       ram_rvalid;
+  logic                       ram_we;
+  addr_t                      ram_waddr;
+  logic  [     StateBits-1:0] ram_wdata;
+
+  flt_ram_ecc_1r1w #(
+      .DEPTH(Depth),
+      .LANES(ConnStateLanes)
+  ) u_state (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_en_i        (issue),
+      .rd_addr_i      (addr_t'(issue_event.conn.id)),
+      .rd_data_o      (ram_rdata),
+      .rd_valid_o     (ram_rvalid),
+      .corrected_o    (ram_corrected),
+      .uncorrectable_o(ram_uncorrectable),
+      .wr_en_i        (ram_we),
+      .wr_addr_i      (ram_waddr),
+      .wr_data_i      (ram_wdata)
+  );
+
+  // PIPELINE REGISTERS
+  logic                          ecc_valid;
+  conn_event_t                   ecc_event;
+  logic                          check_valid;
+  conn_event_t                   check_event;
+  logic                          check_near;  // take the state of the event two ahead
+  logic                          check_far;  // take the state of the event four ahead
+  seq_t                          check_end_seq;
+  logic                          update_valid;
+  conn_event_t                   update_event;
+  conn_state_t                   update_state;
+  conn_checks_t                  update_checks;
+  logic                          update_quarantined;
+  logic                          update_new_error;
+  logic                          update_ram_error;
+  logic                          update_corrected;
+  logic                          update_writes;
+  logic                          out_valid;
+  logic                          out_writes;
+  addr_t                         out_addr;
+  conn_state_t                   out_state;
+  logic                          write_valid;
+  addr_t                         write_addr;
+  conn_state_t                   write_state;
+  conn_state_t                   hold_state;
+
+  logic         [     Depth-1:0] quarantine;
+  logic         [CreditBits-1:0] credits;
+
+  // ECC STAGE
+  // Forwarding matches are found here, a cycle ahead of the merge, to keep the compare off the state mux.
+  logic                          ecc_near;
+  logic                          ecc_far;
+
+  assign ecc_near = update_valid && update_writes && update_event.conn.id == ecc_event.conn.id;
+  assign ecc_far  = write_valid && write_addr == addr_t'(ecc_event.conn.id);
+
+  // CHECK STAGE
+  conn_state_t         merged;
+  conn_checks_t        checks;
+  logic                forwarded;
+  logic                check_quarantined;
+  logic                check_ram_error;
+  logic                check_new_error;
+  logic                check_is_abort;
+  seq_t                ack_offset;
+  // Only the sign of these differences is used
+  // verilator lint_off UNUSEDSIGNAL
+  seq_t                snd_room;
+  logic         [31:0] paws_delta;
+  seq_t                acked_delta;
+  // verilator lint_on UNUSEDSIGNAL
+  conn_state_t         ram_state;
+
+  assign ram_state = conn_state_t'(ram_rdata);
+  assign forwarded = check_near || check_far;
+
+  always_comb begin
+    if (check_near) merged = out_state;
+    else if (check_far) merged = hold_state;
+    else merged = ram_state;
+  end
+
+  assign check_quarantined = quarantine[addr_t'(check_event.conn.id)];
+  assign check_ram_error = !forwarded && |ram_uncorrectable;
+  assign check_is_abort = check_event.kind == EV_COMMAND && cmd_held.op == CMD_ABORT;
+  assign check_new_error = check_valid && check_ram_error && !check_quarantined && !check_is_abort;
+
+  assign ack_offset = check_event.ack - merged.snd_una;
+  assign snd_room = merged.snd_nxt - check_event.ack;
+  assign paws_delta = check_event.ts_val - merged.ts_recent;
+  assign acked_delta = merged.last_ack - check_event.seq;
+
+  always_comb begin
+    checks            = '0;
+    checks.end_seq    = check_end_seq;
+    checks.seq_match  = check_event.seq == merged.rcv_nxt;
+    checks.ack_zero   = ack_offset == '0;
+    checks.ack_ahead  = ack_offset != '0 && !ack_offset[31];
+    checks.ack_within = !snd_room[31];
+    checks.paws_ok    = !paws_delta[31];
+    checks.seq_acked  = !acked_delta[31];
+    checks.room_new   = merged.rcv_limit - checks.end_seq;
+    checks.room_now   = merged.rcv_limit - merged.rcv_nxt;
+    checks.word_match = (check_event.word4 & ~PshMask) == merged.expected_word;
+    checks.full_sized = merged.mss != '0 && 16'(check_event.payload_len) >= merged.mss;
+    checks.ts_val     = check_event.tick + merged.ts_offset;
+    checks.new_limit  = check_event.seq + (32'd1 << merged.rcv_ring_log2);
+  end
+
+  // UPDATE STAGE
+  conn_state_t     next_state;
+  logic            take_credit;
+  logic            release_bit;
+  logic            decision_valid;
+  conn_decision_t  decision;
+  logic            buf_valid;
+  conn_buf_t       buf_next;
+  logic            ack_valid;
+  ack_req_t        ack_next;
+  logic            exception_valid;
+  conn_exception_t exception_next;
+  logic            cmd_rsp_valid;
+  conn_cmd_rsp_t   cmd_rsp_next;
+  logic            stale;
+  logic            quar_drop;
+  logic            exc_drop;
+
+  flt_conn_decide u_decide (
+      .event_i          (update_event),
+      .state_i          (update_state),
+      .checks_i         (update_checks),
+      .cmd_i            (cmd_held),
+      .quarantined_i    (update_quarantined),
+      .new_error_i      (update_new_error),
+      .ram_error_i      (update_ram_error),
+      .credit_i         (credits != '0),
+      .state_o          (next_state),
+      .take_credit_o    (take_credit),
+      .release_o        (release_bit),
+      .decision_valid_o (decision_valid),
+      .decision_o       (decision),
+      .buf_valid_o      (buf_valid),
+      .buf_o            (buf_next),
+      .ack_valid_o      (ack_valid),
+      .ack_o            (ack_next),
+      .exception_valid_o(exception_valid),
+      .exception_o      (exception_next),
+      .cmd_rsp_valid_o  (cmd_rsp_valid),
+      .cmd_rsp_o        (cmd_rsp_next),
+      .stale_o          (stale),
+      .quar_drop_o      (quar_drop),
+      .exc_drop_o       (exc_drop)
+  );
+
+  // CONTROL REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_valid       <= 1'b0;
+      check_valid     <= 1'b0;
+      update_valid    <= 1'b0;
+      out_valid       <= 1'b0;
+      write_valid     <= 1'b0;
+      check_near      <= 1'b0;
+      check_far       <= 1'b0;
+      update_writes   <= 1'b0;
+      out_writes      <= 1'b0;
+      cmd_pending     <= 1'b0;
+      dec_valid_o     <= 1'b0;
+      buf_valid_o     <= 1'b0;
+      ack_valid_o     <= 1'b0;
+      exc_valid_o     <= 1'b0;
+      cmd_rsp_valid_o <= 1'b0;
+      stale_o         <= 1'b0;
+      quar_drop_o     <= 1'b0;
+      exc_drop_o      <= 1'b0;
+      ecc_corrected_o <= 1'b0;
+      error_o         <= 1'b0;
+    end else begin
+      ecc_valid     <= issue;
+      check_valid   <= ecc_valid;
+      update_valid  <= check_valid;
+      out_valid     <= update_valid;
+      write_valid   <= out_valid && out_writes;
+
+      check_near    <= ecc_valid && ecc_near;
+      check_far     <= ecc_valid && !ecc_near && ecc_far;
+      update_writes <= check_is_abort || (!check_quarantined && !check_ram_error);
+      out_writes    <= update_writes;
+
+      if (cmd_ready_o && cmd_valid_i) cmd_pending <= 1'b1;
+      else if (update_valid && cmd_rsp_valid) cmd_pending <= 1'b0;
+
+      dec_valid_o     <= update_valid && decision_valid;
+      buf_valid_o     <= update_valid && buf_valid;
+      ack_valid_o     <= update_valid && ack_valid;
+      exc_valid_o     <= update_valid && exception_valid;
+      cmd_rsp_valid_o <= update_valid && cmd_rsp_valid;
+      stale_o         <= update_valid && stale;
+      quar_drop_o     <= update_valid && quar_drop;
+      exc_drop_o      <= update_valid && exc_drop;
+      ecc_corrected_o <= update_valid && update_corrected;
+      error_o         <= update_valid && update_new_error;
+    end
+  end
+
+  // DATA REGISTERS
+  always_ff @(posedge clk_i) begin
+    ecc_event          <= issue_event;
+    check_event        <= ecc_event;
+    check_end_seq      <= ecc_event.seq + 32'(ecc_event.payload_len);
+    update_event       <= check_event;
+    update_state       <= merged;
+    update_checks      <= checks;
+    update_quarantined <= check_quarantined;
+    update_new_error   <= check_new_error;
+    update_ram_error   <= check_ram_error;
+    update_corrected   <= !forwarded && !check_quarantined && |ram_corrected;
+    out_addr           <= addr_t'(update_event.conn.id);
+    out_state          <= next_state;
+    write_addr         <= out_addr;
+    write_state        <= out_state;
+    hold_state         <= write_state;
+    dec_o              <= decision;
+    buf_o              <= buf_next;
+    ack_o              <= ack_next;
+    exc_o              <= exception_next;
+    cmd_rsp_o          <= cmd_rsp_next;
+    if (cmd_ready_o && cmd_valid_i) cmd_held <= cmd_i;
+  end
+
+  // WRITE-BACK
+  always_comb begin
+    if (init_busy) begin
+      ram_we    = 1'b1;
+      ram_waddr = init_addr;
+      ram_wdata = '0;
+    end else begin
+      ram_we    = write_valid;
+      ram_waddr = write_addr;
+      ram_wdata = write_state;
+    end
+  end
+
+  // QUARANTINE BITMAP
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quarantine   <= '0;
+      quar_count_o <= '0;
+    end else begin
+      if (check_new_error) quarantine[addr_t'(check_event.conn.id)] <= 1'b1;
+      if (update_valid && release_bit) quarantine[addr_t'(update_event.conn.id)] <= 1'b0;
+      quar_count_o <= quar_count_o + (ConnBits + 1)'(check_new_error) -
+          (ConnBits + 1)'(update_valid && release_bit && update_quarantined);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    quar_word_o <= quarantine[32*quar_index_i+:32];
+  end
+
+  // EXCEPTION CREDITS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits <= '0;
+    end else begin
+      credits <= credits + CreditBits'(exc_credit_i) - CreditBits'(update_valid && take_credit);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  initial begin
+    assert (StateBits == ConnStateLanes * EccDataBits)
+    else $fatal(1, "flt_conn: state is %0d bits", StateBits);
+    assert (Depth % 32 == 0 && Depth >= 64)
+    else $fatal(1, "flt_conn: conn_count must be a multiple of 32");
+  end
+
+  a_issue_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |=> !issue)
+  else $error("flt_conn: events issued in adjacent cycles");
+
+  a_no_issue_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_busy |-> !issue)
+  else $error("flt_conn: event issued during the state clear");
+
+  a_read_returns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_valid == ram_rvalid)
+  else $error("flt_conn: state read out of step with the pipeline");
+
+  a_conn_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> 32'(issue_event.conn.id) < Depth)
+  else $error("flt_conn: connection %0d out of range", issue_event.conn.id);
+
+  a_other_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    other_valid_i |-> other_i.kind inside {EV_PLACE_FAIL, EV_READ_FAIL, EV_CREDIT})
+  else $error("flt_conn: unsupported event kind %0d", other_i.kind);
+
+  a_commit_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_valid_i && !commit_ready_o |=> commit_valid_i && $stable(
+      commit_i
+  ))
+  else $error("flt_conn: commit event changed while waiting");
+
+  a_other_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    other_valid_i && !other_ready_o |=> other_valid_i && $stable(
+      other_i
+  ))
+  else $error("flt_conn: other event changed while waiting");
+
+  a_cmd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
+      cmd_i
+  ))
+  else $error("flt_conn: command changed while waiting");
+
+  a_credit_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) exc_credit_i |-> credits != '1)
+  else $error("flt_conn: exception credit counter overflow");
+
+  a_credit_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_valid && take_credit |-> credits != '0)
+  else $error("flt_conn: exception posted without a credit");
+
+  a_one_command :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_rsp_valid_o |-> $past(cmd_pending))
+  else $error("flt_conn: command response without a command");
+
+  a_quarantine_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(quar_count_o) == $countones(
+      quarantine
+  ))
+  else $error("flt_conn: quarantine count differs from the bitmap");
+
+  a_outputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {dec_valid_o, buf_valid_o, ack_valid_o, exc_valid_o, cmd_rsp_valid_o}
+  ))
+  else $error("flt_conn: unknown output valid");
+  // COVER
+  c_forward_near :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check_valid && check_near);
+
+  c_forward_far :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check_valid && check_far);
+
+  c_quarantine :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check_new_error);
+`endif
+
+endmodule

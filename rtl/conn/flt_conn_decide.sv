@@ -1,0 +1,287 @@
+// Update stage of the connection pipeline: outcome, new state and outputs of one event.
+module flt_conn_decide (
+    // The tick field was used up in the check stage
+    // verilator lint_off UNUSEDSIGNAL
+    input  flt_conn_pkg::conn_event_t  event_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  flt_pkg::conn_state_t       state_i,
+    input  flt_conn_pkg::conn_checks_t checks_i,
+    input  flt_pkg::conn_cmd_t         cmd_i,
+    input  logic                       quarantined_i,      // bitmap bit already set
+    input  logic                       new_error_i,        // double-bit error found by this event
+    input  logic                       ram_error_i,        // double-bit error in the word read
+    input  logic                       credit_i,
+    output flt_pkg::conn_state_t       state_o,
+    output logic                       take_credit_o,
+    output logic                       release_o,          // clear the quarantine bit
+    output logic                       decision_valid_o,
+    output flt_pkg::conn_decision_t    decision_o,
+    output logic                       buf_valid_o,
+    output flt_pkg::conn_buf_t         buf_o,
+    output logic                       ack_valid_o,
+    output flt_pkg::ack_req_t          ack_o,
+    output logic                       exception_valid_o,
+    output flt_pkg::conn_exception_t   exception_o,
+    output logic                       cmd_rsp_valid_o,
+    output flt_pkg::conn_cmd_rsp_t     cmd_rsp_o,
+    output logic                       stale_o,
+    output logic                       quar_drop_o,
+    output logic                       exc_drop_o
+);
+
+  import flt_pkg::*;
+
+  localparam logic [15:0] WindowMax = 16'hffff;
+
+  logic                 is_commit;
+  logic                 is_cmd;
+  logic                 dropped;
+  logic                 stale;
+  logic                 has_payload;
+  logic                 flag_rst;
+  logic                 flag_syn;
+  logic                 flag_fin;
+  logic                 flag_urg;
+  logic                 flag_psh;
+  logic                 predicted;
+  logic                 hit_data;
+  logic                 hit_ack;
+  logic                 paws_fail;
+  logic                 immediate;
+  logic                 send_ack;
+  logic          [31:0] room;
+  logic          [31:0] room_scaled;
+  seq_t                 ack_number;
+  exc_reason_e          reason;
+  conn_outcome_e        outcome;
+  conn_state_t          installed_state;
+
+  // EVENT CLASS
+  assign is_commit   = event_i.kind == EV_COMMIT;
+  assign is_cmd      = event_i.kind == EV_COMMAND;
+  assign dropped     = quarantined_i || new_error_i;
+  assign stale       = !state_i.flags.installed || state_i.gen != event_i.conn.gen;
+  assign has_payload = event_i.payload_len != '0;
+
+  assign flag_fin    = event_i.word4[16+TcpFin];
+  assign flag_syn    = event_i.word4[16+TcpSyn];
+  assign flag_rst    = event_i.word4[16+TcpRst];
+  assign flag_psh    = event_i.word4[16+TcpPsh];
+  assign flag_urg    = event_i.word4[16+TcpUrg];
+
+  // HEADER PREDICTION
+  assign paws_fail   = state_i.flags.ts_on && !flag_rst && (!event_i.ts_valid || !checks_i.paws_ok);
+  assign predicted   = checks_i.word_match && checks_i.seq_match;
+  assign hit_data    = predicted && has_payload && checks_i.ack_zero && !checks_i.room_new[31];
+  assign hit_ack     = predicted && !has_payload && checks_i.ack_ahead && checks_i.ack_within;
+
+  // RST and FIN stop the connection only when they sit at rcv_nxt. A blind RST or an early FIN
+  // goes to the host as unclassified and the connection keeps running.
+  always_comb begin
+    if (flag_rst && checks_i.seq_match) reason = EXC_RST;
+    else if (flag_syn) reason = EXC_SYN;
+    else if (flag_fin && checks_i.seq_match) reason = EXC_FIN;
+    else if (flag_urg) reason = EXC_URG;
+    else reason = EXC_UNCLASSIFIED;
+  end
+
+  // OUTCOME
+  always_comb begin
+    if (is_commit) begin
+      if (dropped) outcome = DEC_QUARANTINE;
+      else if (stale) outcome = DEC_STALE;
+      else if (!event_i.verdict_ok || event_i.buffer.dropped) outcome = DEC_REJECT;
+      else if (state_i.flags.fin_seen || state_i.flags.rst_seen || state_i.flags.paused) begin
+        outcome = DEC_STOPPED;
+      end else if (paws_fail) outcome = DEC_PAWS;
+      else if (hit_data) outcome = DEC_COMPLETE;
+      else if (hit_ack) outcome = DEC_ACK;
+      else if (credit_i) outcome = DEC_EXCEPTION;
+      else outcome = DEC_EXC_DROP;
+    end else begin
+      if (dropped) outcome = DEC_QUARANTINE;
+      else if (stale) outcome = DEC_STALE;
+      else if (event_i.kind == EV_PLACE_FAIL || event_i.kind == EV_READ_FAIL)
+        outcome = DEC_ROLLBACK;
+      else if (event_i.kind == EV_CREDIT) outcome = DEC_CREDIT;
+      else outcome = DEC_REJECT;
+    end
+  end
+
+  // ACK REQUEST
+  // A full-sized segment acknowledges itself only when another one is owed.
+  assign immediate = flag_psh || (checks_i.full_sized && state_i.flags.ack_owed);
+  assign send_ack   = is_commit && (outcome == DEC_COMPLETE || (outcome == DEC_PAWS && event_i.ts_valid));
+  assign ack_number = outcome == DEC_COMPLETE ? checks_i.end_seq : state_i.rcv_nxt;
+  assign room = outcome == DEC_COMPLETE ? checks_i.room_new : checks_i.room_now;
+  assign room_scaled = room >> state_i.rcv_wscale;
+
+  // INSTALLED STATE
+  always_comb begin
+    installed_state = '0;
+    installed_state.flags.installed = 1'b1;
+    installed_state.flags.ts_on = cmd_i.block.ts_on;
+    installed_state.flags.sack_ok = cmd_i.block.sack_ok;
+    installed_state.gen = state_i.gen + 1'b1;
+    installed_state.mss = cmd_i.block.mss;
+    installed_state.rcv_nxt = cmd_i.block.rcv_nxt;
+    installed_state.snd_una = cmd_i.block.snd_una;
+    installed_state.snd_nxt = cmd_i.block.snd_nxt;
+    installed_state.snd_wnd = cmd_i.block.snd_wnd;
+    installed_state.expected_word = {
+      cmd_i.block.ts_on ? 4'd8 : 4'd5,
+      4'd0,
+      8'h10,
+      16'(cmd_i.block.snd_wnd >> cmd_i.block.snd_wscale)
+    };
+    installed_state.ts_recent = cmd_i.block.ts_recent;
+    installed_state.ts_offset = cmd_i.block.ts_offset;
+    installed_state.irs = cmd_i.block.irs;
+    installed_state.iss = cmd_i.block.iss;
+    installed_state.cwnd = cmd_i.block.cwnd;
+    installed_state.ssthresh = cmd_i.block.ssthresh;
+    installed_state.last_ack = cmd_i.block.rcv_nxt;
+    installed_state.rcv_limit = cmd_i.block.rcv_credit + (32'd1 << cmd_i.block.rcv_ring_log2);
+    installed_state.send_tail = cmd_i.block.send_tail;
+    installed_state.snd_wscale = cmd_i.block.snd_wscale;
+    installed_state.rcv_wscale = cmd_i.block.rcv_wscale;
+    installed_state.rcv_ring_log2 = cmd_i.block.rcv_ring_log2;
+  end
+
+  // NEW STATE
+  always_comb begin
+    state_o = state_i;
+    cmd_rsp_o = '0;
+    cmd_rsp_o.op = cmd_i.op;
+    cmd_rsp_o.id = cmd_i.id;
+    cmd_rsp_o.status = CMD_OK;
+    cmd_rsp_o.quarantined = quarantined_i || new_error_i;
+    release_o = 1'b0;
+
+    unique case (outcome)
+      DEC_COMPLETE: begin
+        state_o.rcv_nxt = checks_i.end_seq;
+        state_o.snd_wnd = 32'(event_i.word4[15:0]) << state_i.snd_wscale;
+        if (state_i.flags.ts_on && checks_i.seq_acked) state_o.ts_recent = event_i.ts_val;
+        if (immediate) begin
+          state_o.flags.ack_owed = 1'b0;
+          state_o.last_ack = checks_i.end_seq;
+        end else if (checks_i.full_sized) begin
+          state_o.flags.ack_owed = 1'b1;
+        end
+      end
+      DEC_ACK: begin
+        state_o.snd_una = event_i.ack;
+        state_o.snd_wnd = 32'(event_i.word4[15:0]) << state_i.snd_wscale;
+        if (state_i.flags.ts_on && checks_i.seq_acked) state_o.ts_recent = event_i.ts_val;
+      end
+      DEC_PAWS: begin
+        if (event_i.ts_valid) begin
+          state_o.flags.ack_owed = 1'b0;
+          state_o.last_ack = state_i.rcv_nxt;
+        end
+      end
+      DEC_EXCEPTION: begin
+        if (reason == EXC_RST) state_o.flags.rst_seen = 1'b1;
+        if (reason == EXC_FIN) state_o.flags.fin_seen = 1'b1;
+      end
+      DEC_ROLLBACK: begin
+        state_o.rcv_nxt = event_i.seq;
+        state_o.flags.ack_owed = 1'b0;
+        if (event_i.kind == EV_PLACE_FAIL) state_o.flags.paused = 1'b1;
+      end
+      DEC_CREDIT: begin
+        state_o.rcv_limit = checks_i.new_limit;
+      end
+      default: ;
+    endcase
+
+    // Commands ignore the generation and act on a quarantined connection only to retrieve or abort it
+    if (is_cmd) begin
+      unique case (cmd_i.op)
+        CMD_INSTALL: begin
+          if (state_i.flags.installed || dropped) cmd_rsp_o.status = CMD_BAD_CONN;
+          else state_o = installed_state;
+        end
+        CMD_MODIFY: begin
+          if (!state_i.flags.installed || dropped) cmd_rsp_o.status = CMD_BAD_CONN;
+          else if (cmd_i.resume) state_o.flags.paused = 1'b0;
+        end
+        CMD_RETRIEVE: begin
+          if (!state_i.flags.installed && !dropped) cmd_rsp_o.status = CMD_BAD_CONN;
+          else state_o.flags.installed = 1'b0;
+        end
+        CMD_ABORT: begin
+          if (!state_i.flags.installed && !quarantined_i && !ram_error_i) begin
+            cmd_rsp_o.status = CMD_BAD_CONN;
+          end else begin
+            state_o     = '0;
+            state_o.gen = state_i.gen + 1'b1;
+            release_o   = 1'b1;
+          end
+        end
+        default: cmd_rsp_o.status = CMD_BAD_CONN;
+      endcase
+    end
+
+    cmd_rsp_o.gen   = state_o.gen;
+    cmd_rsp_o.state = cmd_i.op == CMD_RETRIEVE ? state_i : state_o;
+  end
+
+  // OUTPUTS
+  assign decision_valid_o = !is_cmd;
+  always_comb begin
+    decision_o                = '0;
+    decision_o.kind           = event_i.kind;
+    decision_o.conn           = event_i.conn;
+    decision_o.outcome        = outcome;
+    decision_o.seq            = event_i.seq;
+    decision_o.end_seq        = is_commit ? checks_i.end_seq : event_i.seq;
+    decision_o.rcv_nxt        = dropped ? '0 : state_o.rcv_nxt;
+    decision_o.snd_una        = dropped ? '0 : state_o.snd_una;
+    decision_o.payload_offset = event_i.payload_offset;
+    decision_o.payload_len    = event_i.payload_len;
+    decision_o.buffer         = is_commit ? event_i.buffer : '0;
+  end
+
+  assign buf_valid_o = is_commit && !event_i.buffer.dropped;
+  assign buf_o = '{
+          buffer: event_i.buffer.buffer,
+          keep: (outcome == DEC_COMPLETE && has_payload) || outcome == DEC_EXCEPTION
+      };
+
+  assign ack_valid_o = send_ack;
+  always_comb begin
+    ack_o           = '0;
+    ack_o.conn      = event_i.conn;
+    ack_o.ack       = ack_number;
+    ack_o.immediate = outcome == DEC_PAWS || immediate;
+    ack_o.window    = room[31] ? '0 : (room_scaled[31:16] != '0 ? WindowMax : room_scaled[15:0]);
+    ack_o.ts_valid  = state_i.flags.ts_on;
+    ack_o.ts_val    = checks_i.ts_val;
+    ack_o.ts_ecr    = state_o.ts_recent;
+    ack_o.seq       = state_i.snd_nxt;
+  end
+
+  assign take_credit_o = outcome == DEC_EXCEPTION || (new_error_i && credit_i);
+  assign exception_valid_o = take_credit_o;
+  always_comb begin
+    exception_o            = '0;
+    exception_o.reason     = new_error_i ? EXC_QUARANTINE : reason;
+    exception_o.conn       = event_i.conn;
+    exception_o.port       = event_i.port;
+    exception_o.has_frame  = !new_error_i;
+    exception_o.buffer     = new_error_i ? '0 : event_i.buffer.buffer;
+    exception_o.frame_len  = new_error_i ? '0 : event_i.frame_len;
+    exception_o.ip_csum_ok = !new_error_i && event_i.ip_csum_ok;
+    exception_o.l4_csum_ok = !new_error_i && event_i.l4_csum_ok;
+    exception_o.len_ok     = !new_error_i && event_i.len_ok;
+    exception_o.state      = state_i;
+  end
+
+  assign cmd_rsp_valid_o = is_cmd;
+  assign stale_o         = !is_cmd && outcome == DEC_STALE;
+  assign quar_drop_o     = !is_cmd && outcome == DEC_QUARANTINE;
+  assign exc_drop_o      = outcome == DEC_EXC_DROP;
+
+endmodule

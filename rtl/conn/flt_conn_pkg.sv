@@ -1,0 +1,44 @@
+// Types private to the connection pipeline.
+package flt_conn_pkg;
+
+  localparam logic [31:0] PshMask = 32'h0008_0000;  // PSH in the fourth header word
+
+  // Event as it travels down the pipeline
+  typedef struct packed {
+    flt_pkg::event_kind_e   kind;
+    flt_pkg::conn_ref_t     conn;
+    flt_pkg::seq_t          seq;
+    flt_pkg::seq_t          ack;
+    logic [31:0]            word4;
+    logic                   ts_valid;
+    logic [31:0]            ts_val;
+    flt_pkg::frame_len_t    payload_len;
+    logic [7:0]             payload_offset;
+    logic                   verdict_ok;
+    logic                   ip_csum_ok;
+    logic                   l4_csum_ok;
+    logic                   len_ok;
+    flt_pkg::frame_len_t    frame_len;
+    flt_pkg::port_t         port;
+    flt_pkg::alloc_result_t buffer;
+    logic [31:0]            tick;
+  } conn_event_t;
+
+  // Comparisons made in the check stage against the merged state
+  typedef struct packed {
+    flt_pkg::seq_t end_seq;
+    logic          seq_match;
+    logic          ack_zero;
+    logic          ack_ahead;
+    logic          ack_within;
+    logic          paws_ok;
+    logic          seq_acked;
+    logic [31:0]   room_new;
+    logic [31:0]   room_now;
+    logic          word_match;
+    logic          full_sized;
+    logic [31:0]   ts_val;
+    flt_pkg::seq_t new_limit;
+  } conn_checks_t;
+
+endpackage

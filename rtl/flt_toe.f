@@ -4,6 +4,7 @@
 rtl/rx/flt_rx_dispatch.sv
 -f rtl/buf/flt_bufmgr.f
 -f rtl/lookup/flt_lookup.f
+-f rtl/conn/flt_conn.f
 -f rtl/axi/flt_axi.f
 -f rtl/tx/flt_ackgen.f
 -f rtl/tx/flt_egress.f

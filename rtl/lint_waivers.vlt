@@ -10,5 +10,4 @@ lint_off -rule UNUSEDPARAM -file "*/flt_pkg.sv"
 // Outputs a parent does not need are left open by name
 lint_off -rule PINCONNECTEMPTY
 // Handshake outputs towards units that are not built yet stay unused at the top level
-lint_off -rule UNUSEDSIGNAL -file "*/flt_toe.sv" -match "*'commit'*"
 lint_off -rule UNUSEDSIGNAL -file "*/flt_toe.sv" -match "*_ready'*"

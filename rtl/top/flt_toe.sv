@@ -90,6 +90,7 @@ module flt_toe
   logic [Pools-1:0][BufBits:0] pool_count_packed;
   logic buffer_init_done;
   logic lookup_init_done;
+  logic conn_init_done;
   logic cfg_error;
   logic [CounterIncBits-1:0] counter_inc[GlobalCounters];
   logic [IrqSources-1:0] irq_event;
@@ -118,7 +119,7 @@ module flt_toe
       .irq_mod_count_o(),
       .irq_mod_time_o (),
       .ts_div_o       (),
-      .init_done_i    (buffer_init_done && lookup_init_done),
+      .init_done_i    (buffer_init_done && lookup_init_done && conn_init_done),
       .cfg_error_i    (cfg_error),
       .cmd_idle_i     (1'b1),
       .counter_inc_i  (counter_inc),
@@ -133,7 +134,7 @@ module flt_toe
 
   // The receive path opens only once its tables are initialized
   logic rx_enable;
-  assign rx_enable = enable && buffer_init_done && lookup_init_done;
+  assign rx_enable = enable && buffer_init_done && lookup_init_done && conn_init_done;
 
   // RECEIVE PORTS
   logic [Ports-1:0] port_valid;
@@ -306,6 +307,7 @@ module flt_toe
 
   // DISPATCH
   logic commit_valid;
+  logic commit_ready;
   commit_event_t commit;
   logic [GlobalCounters-1:0] dispatch_pulse;
 
@@ -329,9 +331,8 @@ module flt_toe
       .lookup_resp_valid_i(lookup_resp_valid),
       .lookup_resp_ready_o(lookup_resp_ready),
       .lookup_resp_i      (lookup_resp),
-      // The connection pipeline is not built yet; without installs no lookup can hit
       .commit_valid_o     (commit_valid),
-      .commit_ready_i     (1'b0),
+      .commit_ready_i     (commit_ready),
       .commit_o           (commit),
       // Pass-through placement is not built yet, so the ring counts as full
       .pass_valid_o       (),
@@ -341,6 +342,51 @@ module flt_toe
       .free_ready_i       (free_ready),
       .free_o             (free_req),
       .counter_pulse_o    (dispatch_pulse)
+  );
+
+  // CONNECTION PIPELINE
+  // Commands come with the command queue and decisions go to placement, neither built yet. With no
+  // install, no lookup hits, so the pipeline sees no event.
+  logic conn_dec_valid;
+  logic conn_buf_valid;
+  logic conn_ack_valid;
+  logic conn_exc_valid;
+
+  flt_conn #(
+      .CFG(CFG)
+  ) u_conn (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .init_done_o    (conn_init_done),
+      .tick_i         ('0),
+      .commit_valid_i (commit_valid),
+      .commit_ready_o (commit_ready),
+      .commit_i       (commit),
+      .other_valid_i  (1'b0),
+      .other_ready_o  (),
+      .other_i        ('0),
+      .cmd_valid_i    (1'b0),
+      .cmd_ready_o    (),
+      .cmd_i          ('0),
+      .cmd_rsp_valid_o(),
+      .cmd_rsp_o      (),
+      .dec_valid_o    (conn_dec_valid),
+      .dec_o          (),
+      .buf_valid_o    (conn_buf_valid),
+      .buf_o          (),
+      .ack_valid_o    (conn_ack_valid),
+      .ack_o          (),
+      .exc_credit_i   (1'b0),
+      .exc_valid_o    (conn_exc_valid),
+      .exc_o          (),
+      .quar_index_i   ('0),
+      .quar_word_o    (),
+      .quar_count_o   (),
+      .stale_o        (),
+      .quar_drop_o    (),
+      .exc_drop_o     (),
+      .ecc_corrected_o(),
+      .error_o        ()
   );
 
   // HOST MEMORY
@@ -510,7 +556,8 @@ module flt_toe
 `ifndef SYNTHESIS
   // Nothing is installed before the command queue lands, so no frame may reach the connection pipeline
   a_no_commit_yet :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !commit_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !commit_valid && !conn_dec_valid && !conn_buf_valid && !conn_ack_valid && !conn_exc_valid);
 
   a_axi_idle :
   assert property (@(posedge clk_i) disable iff (!rst_n)

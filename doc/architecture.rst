@@ -42,7 +42,8 @@ Units
      - not built
    * - flt_conn
      - connection state pipeline, header prediction, slow path, ACK processing
-     - not built
+     - core built (prediction, ACK requests, exceptions, quarantine, commands); slow path, islands,
+       grants and timers not yet
    * - flt_ooo
      - four islands per connection
      - not built
@@ -54,7 +55,7 @@ Units
      - not built
    * - flt_ackgen
      - header templates and ACK frames
-     - in progress
+     - built
    * - flt_egress
      - class priority, padding and FCS, per-port output FIFOs
      - built

@@ -24,8 +24,9 @@ First review
      - high
      - Every event between read and write-back forwards its updated state, youngest match first. The island
        record and the placement context forward the same way.
-     - Connection pipeline model (``make model``, forwarding at distances 2 and 4, and 3 and 5 for
-       odd-cycle updates). The flt_conn directed tests C1 to C3 have not landed.
+     - conn unit test: events A, B, A two cycles apart, eight back-to-back frames of one connection, and
+       random runs that fail unless both forwarding distances were used. Connection pipeline model
+       (``make model``). The odd-cycle cases C2 and C3 wait for steals and placement updates.
    * - DR2
      - A 9,018-byte in-order segment is placed cut-through, its early bursts return OKAY, an ACK or
        completion goes out, and then the frame fails its FCS.
@@ -39,7 +40,8 @@ First review
      - high
      - One job queue per destination, pass-through dropped while its ring is full, and an exception credit
        taken before the state change, the frame dropped with the state unchanged otherwise.
-     - Not landed (flt_place and flt_conn are not built yet).
+     - conn unit test: an exception without a credit drops the frame with the state unchanged. The
+       per-destination placement queues are not built yet.
    * - DR4
      - An ACK waits in the gate for bytes whose write returns SLVERR. The connection pauses and its ACK never
        leaves, and with one shared gate every other connection's ACKs wait behind it.

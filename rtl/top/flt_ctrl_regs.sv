@@ -2,7 +2,8 @@
 module flt_ctrl_regs
   import flt_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_100G
+    parameter cfg_t CFG = CFG_100G,
+    localparam int unsigned QuarIndexBits = $clog2(CFG.conn_count / 32)
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -30,6 +31,10 @@ module flt_ctrl_regs
     input  logic                      init_done_i,
     input  logic                      cfg_error_i,
     input  logic                      cmd_idle_i,
+    // quarantine bitmap, one word a cycle after its index
+    output logic [QuarIndexBits-1:0]  quar_index_o,
+    input  logic [              31:0] quar_word_i,
+    input  logic [         ConnBits:0] quar_count_i,
     // events
     input  logic [ CounterIncBits-1:0] counter_inc_i    [GlobalCounters],
     input  logic [     IrqSources-1:0] irq_event_i,
@@ -55,6 +60,8 @@ module flt_ctrl_regs
   localparam logic [ApbAddrBits-1:0] AddrErrCause = 16'h0038;
   localparam logic [ApbAddrBits-1:0] AddrTsDiv = 16'h003C;
   localparam logic [ApbAddrBits-1:0] AddrCounterBase = 16'h0100;
+  localparam logic [ApbAddrBits-1:0] AddrQuarCount = 16'h0188;
+  localparam logic [ApbAddrBits-1:0] AddrQuarBase = 16'h1000;
 
   localparam logic [31:0] IdValue = 32'h464C_5401;
 
@@ -75,6 +82,13 @@ module flt_ctrl_regs
   assign counter_window = (word_addr >= AddrCounterBase)
       && (word_addr < AddrCounterBase + ApbAddrBits'(4 * GlobalCounters));
   assign counter_index = ($clog2(GlobalCounters))'((word_addr - AddrCounterBase) >> 2);
+
+  // The bitmap word is looked up in the setup phase, so it is ready for the access phase
+  logic quar_window;
+
+  assign quar_window = (word_addr >= AddrQuarBase)
+      && (word_addr < AddrQuarBase + ApbAddrBits'(4 * (CFG.conn_count / 32)));
+  assign quar_index_o = QuarIndexBits'((word_addr - AddrQuarBase) >> 2);
 
   // READY AFTER RESET
   // The flop clears with the reset, so an access started while the logic is in reset waits.
@@ -244,9 +258,16 @@ module flt_ctrl_regs
       AddrIrqMask: read_data = 32'(irq_mask_q);
       AddrErrCause: read_data = 32'(err_cause_q);
       AddrTsDiv: read_data = {16'd0, ts_div_q};
+      AddrQuarCount: begin
+        read_data = 32'(quar_count_i);
+        read_only = 1'b1;
+      end
       default: begin
         if (counter_window) begin
           read_data = counter_q[counter_index];
+          read_only = 1'b1;
+        end else if (quar_window) begin
+          read_data = quar_word_i;
           read_only = 1'b1;
         end else begin
           decode_hit = 1'b0;

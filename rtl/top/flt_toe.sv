@@ -91,6 +91,9 @@ module flt_toe
   logic buffer_init_done;
   logic lookup_init_done;
   logic conn_init_done;
+  logic [$clog2(CFG.conn_count / 32)-1:0] quar_index;
+  logic [31:0] quar_word;
+  logic [ConnBits:0] quar_count;
   logic cfg_error;
   logic [CounterIncBits-1:0] counter_inc[GlobalCounters];
   logic [IrqSources-1:0] irq_event;
@@ -122,6 +125,9 @@ module flt_toe
       .init_done_i    (buffer_init_done && lookup_init_done && conn_init_done),
       .cfg_error_i    (cfg_error),
       .cmd_idle_i     (1'b1),
+      .quar_index_o   (quar_index),
+      .quar_word_i    (quar_word),
+      .quar_count_i   (quar_count),
       .counter_inc_i  (counter_inc),
       .irq_event_i    (irq_event),
       .err_event_i    (err_event),
@@ -379,9 +385,9 @@ module flt_toe
       .exc_credit_i   (1'b0),
       .exc_valid_o    (conn_exc_valid),
       .exc_o          (),
-      .quar_index_i   ('0),
-      .quar_word_o    (),
-      .quar_count_o   (),
+      .quar_index_i   (quar_index),
+      .quar_word_o    (quar_word),
+      .quar_count_o   (quar_count),
       .stale_o        (),
       .quar_drop_o    (),
       .exc_drop_o     (),

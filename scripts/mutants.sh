@@ -98,7 +98,7 @@ index = int(os.environ['LINE']) - 1
 lines[index] = os.environ['NEW']
 open(path, 'w').write('\n'.join(lines))
 PY
-  output=$("$work/scripts/unit_test.sh" "$work/$test" 2>&1)
+  output=$(STOP_ON_FAIL=1 "$work/scripts/unit_test.sh" "$work/$test" 2>&1)
   if grep -q ': build' <<< "$output"; then
     echo "MUTANT $id ERROR: does not build"
   elif grep -q 'wall-clock timeout' <<< "$output"; then

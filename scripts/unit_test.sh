@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Builds and runs the tests of one testbench folder; prints one PASS or FAIL line a run.
+# With STOP_ON_FAIL=1 it stops at the first failing run, as a mutant run needs only one.
 set -u
 dir=$(cd "$1" && pwd)
 name=$(basename "$dir")
@@ -9,11 +10,16 @@ cd "$root"
 out=$root/build/test/$name
 mkdir -p "$out"
 status=0
+built=" "
 
 [ -f "$dir/builds.txt" ] && [ -f "$dir/runs.txt" ] || { echo "FAIL $name: builds.txt or runs.txt missing"; exit 1; }
 
-while read -r variant args; do
-  case "$variant" in ""|\#*) continue ;; esac
+build_variant() {
+  local variant=$1 args obj
+  args=$(awk -v v="$variant" '$1 == v { $1 = ""; print; found = 1 } END { exit !found }' "$dir/builds.txt") || {
+    echo "FAIL $name/$variant: build variant not in builds.txt"
+    return 1
+  }
   obj=$out/$variant
   rm -f "$obj/sim"
   # shellcheck disable=SC2086
@@ -23,13 +29,16 @@ while read -r variant args; do
       -f "$root/rtl/common.f" -f "$dir/files.f" --top-module "tb_$name" \
       --Mdir "$obj" -o sim $args >"$obj.build.log" 2>&1; then
     echo "FAIL $name/$variant: build (see build/test/$name/$variant.build.log)"
-    status=1
-    continue
+    return 1
   fi
-done < "$dir/builds.txt"
+}
 
 while read -r variant run plusargs; do
   case "$variant" in ""|\#*) continue ;; esac
+  if [[ "$built" != *" $variant "* ]]; then
+    built="$built$variant "
+    build_variant "$variant" || { status=1; [ "${STOP_ON_FAIL:-0}" = 1 ] && exit 1; continue; }
+  fi
   log=$out/$variant.$run.log
   if [ ! -x "$out/$variant/sim" ]; then
     echo "FAIL $name/$run: no build"
@@ -41,12 +50,13 @@ while read -r variant run plusargs; do
   rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -qE "TEST FAILED|%Error|Assertion failed" "$log"; then
     echo "PASS $name/$run"
+    continue
   elif [ $rc -eq 124 ]; then
     echo "FAIL $name/$run (wall-clock timeout, see build/test/$name/$variant.$run.log)"
-    status=1
   else
     echo "FAIL $name/$run (exit $rc, see build/test/$name/$variant.$run.log)"
-    status=1
   fi
+  status=1
+  [ "${STOP_ON_FAIL:-0}" = 1 ] && exit 1
 done < "$dir/runs.txt"
 exit $status

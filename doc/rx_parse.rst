@@ -13,12 +13,13 @@ cycles between and inside frames.
 
 The unit is split into five files:
 
-- ``flt_rx_parse.sv`` holds the input handshake, the header window, the FCS and
+- ``flt_rx_parse.sv`` holds the input handshake, the header registers, the FCS and
   checksum accumulators, the verdict stage and the output queues.
 - ``flt_rx_parse_hdr.sv`` builds the descriptor and the per-frame verdict context
   in three stages.
 - ``flt_rx_parse_opts.sv`` walks the TCP options.
-- ``flt_rx_parse_ext.sv`` walks the IPv6 extension headers.
+- ``flt_rx_parse_ext.sv`` walks the IPv6 extension headers beat by beat and sums
+  the bytes it skips.
 - ``flt_rx_parse_pkg.sv`` holds the private types and the first-beat decoder.
 
 Ports
@@ -69,26 +70,29 @@ size (256, 2,048 or 9,216 bytes) holds ``l3_offset + ip_len + 4``. Pool 2 is use
 when nothing holds it, and pool 1 is used for non-IP frames and for IP frames with
 a bad version or IHL.
 
-Header window
-~~~~~~~~~~~~~
+Header registers
+~~~~~~~~~~~~~~~~
 
-The first eight beats (256 bytes) of each frame are kept in a window register.
-Bytes past the end of the frame read as zero, so a frame cut inside its headers
-always parses the same way. For frames without an extension header walk the
-transport header (60 bytes) is gathered in an aligned register as it streams
-past, because ``l4_offset`` is known from the first beat.
+The first two beats of each frame are kept in a head register, which holds the
+Ethernet header and the IP addresses for every supported L2 header. Bytes past the
+end of the frame read as zero, so a frame cut inside its headers always parses the
+same way. The transport header (60 bytes) is gathered into an aligned register as
+it streams past. Its offset is ``l4_offset`` from the first beat, or, for an IPv6
+frame with extension headers, the block where the walk stopped (see below).
 
 The frame is handed to the descriptor pipeline once, at the first of these beats:
 
-- the beat at which the received bytes cover the header extent known from the
-  first beat, from the second beat on (``l4_offset + 60`` for TCP, ``l4_offset + 8``
-  for UDP, the fixed IP header for fragments and other protocols, ``l3_offset`` for
-  non-IP frames)
-- the eighth beat
+- the beat at which the received bytes cover the header extent, from the second
+  beat on (``l4_offset + 60`` for TCP, ``l4_offset + 8`` for UDP, the fixed IP
+  header for fragments and other protocols, ``l3_offset`` for non-IP frames, and
+  for a walk the same extent counted from the block where it stopped, once the walk
+  has ended)
 - the last beat
 
-The descriptor stages then read the window and the aligned transport header in
-the next cycle, before the next frame can overwrite them.
+Every frame is handed over by its eighth beat, since the longest header extent
+(a 22-byte L2 header, 40 bytes of IPv6, 128 bytes of extension headers and a
+60-byte TCP header) ends in it. The descriptor stages read the head and transport
+registers in the next cycle, before the next frame can overwrite them.
 
 Descriptor pipeline
 ~~~~~~~~~~~~~~~~~~~
@@ -105,7 +109,7 @@ the pseudo-header) into its own queue.
 Checks
 ~~~~~~
 
-Every accepted beat feeds four accumulators in the cycle it is accepted:
+Every accepted beat feeds these accumulators in the cycle it is accepted:
 
 .. list-table::
    :header-rows: 1
@@ -126,73 +130,91 @@ Every accepted beat feeds four accumulators in the cycle it is accepted:
      - ``flt_csum_acc``
      - ``[l4_offset, l3_offset + ip_len)``, or from ``l3_offset + 40`` for an IPv6
        extension header walk
+   * - ``u_ext``
+     - ``flt_rx_parse_ext``
+     - the part of ``u_l4_sum`` that lies in skipped extension headers
 
 The byte enables of the first beat depend only on the tag count and the ethertype,
 so no adder sits between the input and the accumulators. Later beats use ranges
-registered from the first beat. All four results arrive three cycles after the
+registered from the first beat. All five results arrive three cycles after the
 last beat. The verdict stage then needs one cycle:
 
 - ``fcs_ok`` is set when the raw CRC register equals 0xDEBB20E3.
 - ``ip_csum_ok`` is set when the header sum is 0xFFFF, or when there is no valid
   IPv4 header.
-- ``l4_csum_ok`` is set when the transport sum, the address sum and the protocol
-  and length word add to one's-complement zero, for TCP and UDP only. An IPv4 UDP
-  checksum of zero passes.
+- ``l4_csum_ok`` is set when the transport sum, the address sum, the protocol and
+  length word and, for a walk, the complement of the skipped sum add to
+  one's-complement zero, for TCP and UDP only. An IPv4 UDP checksum of zero passes.
 - ``len_ok`` and ``truncated`` come from the frame length and the context.
 
-The one's-complement total of three 16-bit terms is zero exactly when the raw
-18-bit sum is 0xFFFF, 0x1FFFE or 0x2FFFD, so the stage compares instead of folding.
+The one's-complement total of four 16-bit terms is zero exactly when the raw
+18-bit sum is 0xFFFF, 0x1FFFE, 0x2FFFD or 0x3FFFC, so the stage compares instead
+of folding.
 
 Latency and throughput
 ----------------------
 
 Latencies are counted from the cycle in which the beat is accepted, with every
-ready high.
+ready high. They are the same for every frame, with or without extension headers.
 
 .. list-table::
    :header-rows: 1
 
    * - Result
-     - Frames without an extension header walk
-     - IPv6 frames whose first next header is 0, 43 or 60
+     - Latency
    * - ``out_beat_o``
      - 1 cycle after its input beat
-     - 1 cycle after its input beat
    * - ``hdr_o``
-     - 4 cycles after the beat that completes the window
-     - 8 cycles after the beat that completes the window
+     - 4 cycles after the beat that hands the frame over, so at most 4 cycles
+       after the last beat
    * - ``verdict_o``
      - 4 cycles after the last beat
-     - at most 8 cycles after the last beat
 
 The unit takes one beat per cycle with no gaps between frames, including
-back-to-back 64-byte and 65-byte frames (2 and 3 beats). ``in_ready_o`` drops only
-when a downstream ready has been low long enough to fill a queue, or when the first
-beat of a frame arrives within four cycles of an extension header walk starting.
+back-to-back 64-byte and 65-byte frames (2 and 3 beats) and short frames with
+extension headers. ``in_ready_o`` drops only when a downstream ready has been low
+long enough to fill a queue.
 
 Extension header walk
 ---------------------
 
 IPv6 frames whose first next header is hop-by-hop (0), routing (43) or destination
-options (60) take a longer path. They are handed over at their eighth or last beat.
-For the next four cycles the first beat of the next frame is held, while
-``flt_rx_parse_ext`` reads the window in four stages:
+options (60) have their extension headers followed by ``flt_rx_parse_ext`` as the
+beats arrive, in the cycle each beat is accepted. Extension headers start at
+``l3_offset + 40 + 8m`` for a block ``m`` from 0 to 16, because each is a multiple
+of 8 bytes long. In a beat, block starts can only fall on four lanes, 2, 10, 18
+and 26 after one VLAN tag and 6, 14, 22 and 30 otherwise. The walk keeps the block
+it stands at and the type of the header there. For each beat it reads the next
+header, length and segments-left bytes at the four lanes and passes over the
+headers it meets in order, so several can be passed in one beat:
 
-#. The next header, length and segments-left bytes of all 16 possible 8-byte
-   blocks are picked out, and each block is summed.
-#. Every block, and the fixed header, finds the header it names and whether that
-   one is skipped.
-#. Pointer doubling over these 17 nodes finds the last skipped header.
-#. The transport header is read at the block after it, and the skipped blocks are
-   summed.
+- a header is skipped when its type is destination options, routing with segments
+  left 0, or hop-by-hop at block 0, and it ends within 128 bytes
+- the walk stops at the first header that is not skipped, and its block and type
+  give ``l4_offset`` and ``ip_proto``
+- a routing header on lane 30 waits one beat, because its segments-left byte is the
+  second byte of the next beat (on the last beat that byte reads as zero)
 
-The transport header then joins stage 1 of the descriptor pipeline. The L4 sum of
-these frames starts at ``l3_offset + 40``, and the verdict subtracts the sum of
-the skipped blocks in one's complement. Later beats of the same frame are still
-taken during the walk, since beats after the eighth do not touch the window. The
-hold keeps the next frame out of the window and the descriptor stages, and its
-sums out of the verdict stage, where the walking frame's sums wait for their
-context if the frame has already ended.
+The walk result is registered, so the transport header of the following beats is
+gathered from the right offset. When the walk stops inside a beat, that beat also
+writes its own bytes from the stopping lane into the transport register, so a
+frame whose headers end in its last beat is parsed as early as any other.
+
+Past the last beat every byte reads as zero. If the walk still stands at a header
+of a skipped type there and that header ends within 128 bytes, it is skipped and
+the walk stops on the hop-by-hop type it names (``ip_proto`` 0).
+
+The transport sum of these frames starts at ``l3_offset + 40``. The unit sums the
+bytes of ``u_l4_sum`` that lie in skipped blocks, one beat after each beat with the
+walk result of that beat, into a carry-save total, folds it in the next cycle and
+hands its complement to the verdict with the other sums. A routing header waiting
+on lane 30 is counted as skipped. If it is not skipped after all, the frame is not
+TCP or UDP and the sum is unused.
+
+The walk over one beat is the deepest logic the walk adds. Mapped by Yosys and ABC
+to two-input gates, ``flt_rx_parse_ext`` has a longest path of 52 gates, against 57
+for the option walker and 56 for the descriptor stages. The layout flow has not been
+run on the new walk.
 
 Field rules
 -----------
@@ -272,8 +294,9 @@ high.
    * - Run
      - Content
    * - ``basic``
-     - 66 directed frames: options and their errors, tags, IPv4 options, bad
-       versions and lengths, fragments, IPv6 walks, cut frames, pool limits
+     - 82 directed frames: options and their errors, tags, IPv4 options, bad
+       versions and lengths, fragments, IPv6 walks, routing headers on lane 30,
+       cut frames, pool limits
    * - ``random``
      - 2,000 random frames, input bubbles and output stalls for the first 1,500
    * - ``linerate``
@@ -282,12 +305,14 @@ high.
      - twelve resets in mid-frame, each followed by a frame in the first cycle
        after reset
    * - ``ext_latency``
-     - short IPv6 frames with extension headers held to the 4-cycle bound
+     - 20 short IPv6 frames with extension headers, then 1,500 back-to-back
+       ones with up to eight headers, routing headers on lane 30, other final
+       protocols and cut frames, ``in_ready_o`` must stay high
 
-Both builds run each test except ``ext_latency``, and the four-port build adds
-input bubbles and port numbers to all of them. The runs are started with
+Both builds run each test, and the four-port build adds input bubbles and port
+numbers to all of them. The runs are started with
 ``scripts/unit_test.sh dv/unit/rx_parse``. Latencies are measured only in the
-sections with every ready high.
+sections with every ready high, and every frame is held to 4 cycles there.
 
 .. list-table::
    :header-rows: 1
@@ -304,28 +329,22 @@ sections with every ready high.
      - pass
      - 4
      - 4
+   * - ``b100_random_stall``, ``b4x25_random_stall``
+     - pass
+     - 4
+     - 4
    * - ``b100_linerate``, ``b4x25_linerate``
      - pass, 1,400 beats in 1,400 cycles
      - 4
      - 4
    * - ``b100_reset``, ``b4x25_reset``
      - pass
-     - 0
+     - 4 and 3
      - 4
-   * - ``b100_ext_latency``
-     - fails, 8 cycles
-     - 8
-     - 8
+   * - ``b100_ext_latency``, ``b4x25_ext_latency``
+     - pass, ``in_ready_o`` never low
+     - 4
+     - 4
 
-The latency columns leave out frames with an extension header walk, which are
-checked against 8 cycles in every run but ``ext_latency``. A latency of 0 means the
-descriptor left before the last beat of a long frame.
-
-Known issues
-------------
-
-- IPv6 frames whose first next header is 0, 43 or 60 hold the next frame for up
-  to four cycles, and their descriptor and verdict can arrive up to 8 cycles after
-  the last beat instead of 4. Meeting the bound needs the walk to finish within one
-  cycle of its last byte, which the present four-stage walk does not. The
-  ``ext_latency`` run fails on this.
+The corpus test in ``dv/unit/rx_parse_corpus`` passes all five of its runs, with a
+worst verdict latency of 4 cycles and no input stall in the unloaded runs.

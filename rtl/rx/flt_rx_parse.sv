@@ -22,12 +22,11 @@ module flt_rx_parse
 );
 
   localparam int unsigned BeatIndexBits = FrameLenBits - 5 + 1;
-  localparam int unsigned ChainHold = 4;  // cycles of the extension header walk
   localparam int unsigned HdrDepth = 8;
   localparam int unsigned VerdictDepth = 8;
   localparam int unsigned CtxDepth = 8;
   localparam int unsigned HdrInFlight = 4;  // snapshot, three descriptor stages
-  localparam int unsigned VerdictInFlight = 5;  // three accumulator stages, pending, this beat
+  localparam int unsigned VerdictInFlight = 5;  // three accumulator stages, verdict, this beat
   localparam int unsigned HdrCountBits = $clog2(HdrDepth + 1);
   localparam int unsigned VerdictCountBits = $clog2(VerdictDepth + 1);
   localparam int unsigned CtxCountBits = $clog2(CtxDepth + 1);
@@ -50,16 +49,11 @@ module flt_rx_parse
   logic                            skid_ready;
   logic                            hdr_room;
   logic                            verdict_room;
-  logic        [              2:0] hold_count;
-  logic                            first_held;
 
   assign first = in_beat_i.first;
   assign last = in_beat_i.last;
   assign beat_data = in_beat_i.data;
-  // During the extension header walk only the next frame waits, since later beats of the
-  // walking frame touch neither the window nor the descriptor stages.
-  assign first_held = first && hold_count != '0;
-  assign in_ready_o = skid_ready && hdr_room && verdict_room && !first_held;
+  assign in_ready_o = skid_ready && hdr_room && verdict_room;
   assign accept = in_valid_i && in_ready_o;
   assign beat_index = first ? '0 : beat_count;
   assign front_cur = first ? decode_front(beat_masked) : front_q;
@@ -238,7 +232,7 @@ module flt_rx_parse
   ) u_out_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i && hdr_room && verdict_room && !first_held),
+      .in_valid_i (in_valid_i && hdr_room && verdict_room),
       .in_ready_o (skid_ready),
       .in_data_i  (out_next),
       .out_valid_o(out_valid_o),
@@ -247,105 +241,121 @@ module flt_rx_parse
   );
 
   // HEADER WINDOW
-  // The first eight beats stay here until the next frame starts. Bytes past the end of the
+  // The Ethernet and IP address bytes sit in the first two beats. Bytes past the end of the
   // frame read as zero, so a truncated frame parses the same way every time.
-  window_t window_q;
-  l4_hdr_t l4_hdr_q;
-  logic    chain_valid_q;
-  chain_t  chain_q;
-  logic    ext_valid;
-  chain_t  ext_chain;
-  l4_hdr_t ext_l4_hdr;
+  head_t head_q;
 
   always_ff @(posedge clk_i) begin
     if (accept && first) begin
-      window_q <= '0;
-      window_q[0+:BeatBytes] <= beat_masked;
-    end else if (accept && beat_index < BeatIndexBits'(WindowBeats)) begin
-      window_q[BeatBytes*beat_index[2:0]+:BeatBytes] <= beat_masked;
+      head_q <= '0;
+      head_q[0+:BeatBytes] <= beat_masked;
+    end else if (accept && beat_index == BeatIndexBits'(1)) begin
+      head_q[BeatBytes+:BeatBytes] <= beat_masked;
     end
   end
 
-  // The transport header is gathered as it streams past. Chain frames get it from the walk.
-  beat_bytes_t rotated;
+  // EXTENSION HEADER WALK
+  logic                        walk_done;
+  logic        [          4:0] walk_blocks;
+  logic        [          7:0] walk_type;
+  logic        [BeatBytes-1:0] near_write;
+  beat_bytes_t                 near_bytes;
+  logic                        ext_valid;
+  logic        [         15:0] ext_neg;
+
+  flt_rx_parse_ext u_ext (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .accept_i     (accept),
+      .first_i      (first),
+      .last_i       (last),
+      .beat_i       ((beat_index > BeatIndexBits'(15)) ? 4'd15 : beat_index[3:0]),
+      .data_i       (beat_masked),
+      .sum_mask_i   (l4_mask),
+      .chain_i      (front_cur.chain),
+      .first_type_i (front_cur.proto),
+      .l3_offset_i  (front_q.l3_offset),
+      .done_o       (walk_done),
+      .blocks_o     (walk_blocks),
+      .next_header_o(walk_type),
+      .hdr_write_o  (near_write),
+      .hdr_bytes_o  (near_bytes),
+      .ext_valid_o  (ext_valid),
+      .ext_neg_o    (ext_neg)
+  );
+
+  // TRANSPORT HEADER
+  // The transport header is gathered as it streams past, from the first-beat offset or, for
+  // a chain frame, from the block where the walk stopped. A walk that stops inside a beat
+  // hands over the bytes of that beat itself.
+  logic        [7:0] l4_start;
+  logic        [8:0] chain_need;
+  beat_bytes_t       rotated;
 
   always_comb begin
+    l4_start = front_q.chain ?
+        8'(front_q.l3_offset) + 8'(Ipv6HdrBytes) + {walk_blocks, 3'b000} : front_q.l4_offset;
+    chain_need = 9'(l4_start);
+    if (walk_type == ProtoTcp) begin
+      chain_need = 9'(l4_start) + 9'(L4HdrBytes);
+    end else if (walk_type == ProtoUdp) begin
+      chain_need = 9'(l4_start) + 9'(UdpHdrBytes);
+    end
     for (int unsigned m = 0; m < BeatBytes; m++) begin
-      rotated[m] = beat_masked[5'(m)+front_q.l4_offset[4:0]];
+      rotated[m] = beat_masked[5'(m)+l4_start[4:0]];
     end
   end
 
+  l4_hdr_t l4_hdr_q;
+
   always_ff @(posedge clk_i) begin
-    logic [3:0] window_beat;
+    logic [3:0] at_beat;
     if (accept && first) begin
       l4_hdr_q <= '0;
-    end else if (accept && !front_q.chain) begin
+    end else if (accept && walk_done) begin
       for (int unsigned i = 0; i < L4HdrBytes; i++) begin
-        window_beat = 4'((9'(front_q.l4_offset) + 9'(i)) >> 5);
-        if (BeatIndexBits'(window_beat) == beat_index) begin
+        at_beat = 4'((9'(l4_start) + 9'(i)) >> 5);
+        if (BeatIndexBits'(at_beat) == beat_index) begin
           l4_hdr_q[i] <= rotated[i%BeatBytes];
         end
       end
-    end else if (ext_valid) begin
-      l4_hdr_q <= ext_l4_hdr;
+    end else if (accept) begin
+      for (int unsigned i = 0; i < BeatBytes; i++) begin
+        if (near_write[i]) begin
+          l4_hdr_q[i] <= near_bytes[i];
+        end
+      end
     end
   end
 
   // SNAPSHOT
-  // A frame is parsed once its header bytes are in, at its last beat or at the eighth beat.
+  // A frame is parsed once its header bytes are in, or at its last beat.
   logic snap;
   logic snap_q;
-  logic snap_chain_q;
   logic snapped_q;
   logic snap_ready;
 
   always_comb begin
     logic [BeatIndexBits+5:0] received;
+    logic                     complete;
     received = {(BeatIndexBits + 1)'(beat_index) + 1'b1, 5'b00000};
-    snap_ready = last || (beat_index != '0 && (beat_index >= BeatIndexBits'(WindowBeats - 1) ||
-        (!front_cur.chain && received >= (BeatIndexBits + 6)'(front_cur.hdr_need))));
+    complete = front_cur.chain ? walk_done && received >= (BeatIndexBits + 6)'(chain_need) :
+        received >= (BeatIndexBits + 6)'(front_cur.hdr_need);
+    snap_ready = last || (beat_index != '0 && complete);
     snap = accept && (first || !snapped_q) && snap_ready;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snapped_q     <= 1'b0;
-      snap_q        <= 1'b0;
-      snap_chain_q  <= 1'b0;
-      hold_count    <= '0;
-      chain_valid_q <= 1'b0;
+      snapped_q <= 1'b0;
+      snap_q    <= 1'b0;
     end else begin
       if (accept) begin
         snapped_q <= (first ? 1'b0 : snapped_q) || snap;
       end
-      snap_q <= snap && !front_cur.chain;
-      snap_chain_q <= snap && front_cur.chain;
-      if (snap && front_cur.chain) begin
-        hold_count <= 3'(ChainHold);
-      end else if (hold_count != '0) begin
-        hold_count <= hold_count - 1'b1;
-      end
-      chain_valid_q <= ext_valid;
+      snap_q <= snap;
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (ext_valid) begin
-      chain_q <= ext_chain;
-    end
-  end
-
-  flt_rx_parse_ext u_ext (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (snap_chain_q),
-      .window_i     (window_q),
-      .l3_offset_i  (front_q.l3_offset),
-      .next_header_i(front_q.proto),
-      .valid_o      (ext_valid),
-      .chain_o      (ext_chain),
-      .l4_hdr_o     (ext_l4_hdr)
-  );
 
   // DESCRIPTOR
   logic                         ctx_valid;
@@ -358,13 +368,13 @@ module flt_rx_parse
   flt_rx_parse_hdr u_hdr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (snap_q || chain_valid_q),
+      .valid_i    (snap_q),
       .port_i     (port_q),
       .front_i    (front_q),
-      .head_i     (window_q[0+:HeadBytes]),
+      .head_i     (head_q),
       .l4_hdr_i   (l4_hdr_q),
-      .chain_i    (chain_valid_q),
-      .chain_res_i(chain_q),
+      .chain_i    (front_q.chain),
+      .chain_res_i('{blocks: walk_blocks, next_header: walk_type}),
       .ctx_valid_o(ctx_valid),
       .ctx_o      (ctx),
       .hdr_valid_o(desc_valid),
@@ -399,6 +409,7 @@ module flt_rx_parse
     logic [15:0] ip_sum;
     logic [15:0] addr_sum;
     logic [15:0] l4_sum;
+    logic [15:0] ext_neg;
   } sums_t;
 
   logic  [2:0] tail_valid_q;
@@ -441,47 +452,29 @@ module flt_rx_parse
       .count_o    (ctx_count)
   );
 
-  // A chain frame may end before its context is ready. Its sums wait here, and the input
-  // hold keeps the next frame's sums from arriving meanwhile.
-  logic  pending_q;
-  sums_t pending_sums_q;
-  sums_t sums_now;
   sums_t sums;
   logic  sums_valid;
 
-  assign sums_now = '{
+  assign sums = '{
           tail: tail_q[2],
           crc: crc,
           ip_sum: ip_sum,
           addr_sum: addr_sum,
-          l4_sum: l4_sum
+          l4_sum: l4_sum,
+          ext_neg: ext_neg
       };
-  assign sums_valid = tail_valid_q[2] || pending_q;
-  assign sums = pending_q ? pending_sums_q : sums_now;
+  assign sums_valid = tail_valid_q[2];
   assign ctx_pop = sums_valid && ctx_out_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= 1'b0;
-    end else begin
-      pending_q <= sums_valid && !ctx_out_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tail_valid_q[2] && !ctx_out_valid) begin
-      pending_sums_q <= sums_now;
-    end
-  end
-
-  // Sums of three 16-bit terms are one's-complement zero exactly at these values.
+  // Sums of four 16-bit terms are one's-complement zero exactly at these values.
   function automatic logic ones_zero(logic [17:0] total);
-    return total == 18'h0FFFF || total == 18'h1FFFE || total == 18'h2FFFD;
+    return total == 18'h0FFFF || total == 18'h1FFFE || total == 18'h2FFFD || total == 18'h3FFFC;
   endfunction
 
   verdict_t verdict_next;
 
   always_comb begin
+    logic [15:0] skipped;
     logic [16:0] adjusted;
     logic [17:0] check;
     verdict_next = '0;
@@ -489,11 +482,12 @@ module flt_rx_parse
     verdict_next.mac_error = sums.tail.mac_error;
     verdict_next.fcs_ok = sums.crc == CrcResidue;
     verdict_next.ip_csum_ok = !ctx_out.ipv4_check || sums.ip_sum == 16'hFFFF;
-    adjusted = 17'(sums.l4_sum) + 17'(ctx_out.ext_neg);
+    skipped = ctx_out.chain ? sums.ext_neg : 16'h0000;
+    adjusted = 17'(sums.l4_sum) + 17'(skipped);
     if (ctx_out.l4_sum_used) begin
       verdict_next.l4_sum = ctx_out.chain ? fold17(adjusted) : sums.l4_sum;
     end
-    check = 18'(sums.l4_sum) + 18'(sums.addr_sum) + 18'(ctx_out.pseudo_sum);
+    check = 18'(sums.l4_sum) + 18'(sums.addr_sum) + 18'(ctx_out.pseudo_sum) + 18'(skipped);
     verdict_next.l4_csum_ok = !ctx_out.l4_check || ones_zero(check);
     verdict_next.len_ok = sums.tail.frame_len >= frame_len_t'(MinFrameBytes) &&
         (!ctx_out.ip_frame || 18'(sums.tail.frame_len) >= ctx_out.need_len);
@@ -575,20 +569,22 @@ module flt_rx_parse
   a_sums_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     crc_valid == tail_valid_q[2] && ip_sum_valid == tail_valid_q[2] &&
-    addr_sum_valid == tail_valid_q[2] && l4_sum_valid == tail_valid_q[2])
+    addr_sum_valid == tail_valid_q[2] && l4_sum_valid == tail_valid_q[2] &&
+    ext_valid == tail_valid_q[2])
   else $error("flt_rx_parse: accumulators out of step with the frame tail");
 
-  a_one_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> !tail_valid_q[2])
-  else $error("flt_rx_parse: second frame ended while a verdict was pending");
+  a_ctx_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sums_valid |-> ctx_out_valid)
+  else $error("flt_rx_parse: frame ended before its context was ready");
 
-  a_desc_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(snap_q && chain_valid_q))
-  else $error("flt_rx_parse: descriptor stage taken twice");
+  a_snap_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && !first && beat_index >= BeatIndexBits'(HeaderBeats - 1) |-> snapped_q || snap)
+  else $error("flt_rx_parse: headers not parsed by beat %0d", HeaderBeats);
 
-  a_hold_blocks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_count != '0 |-> !(accept && first))
-  else $error("flt_rx_parse: beat accepted during the extension header walk");
+  a_walk_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snap_q |-> walk_done)
+  else $error("flt_rx_parse: descriptor started before the extension header walk ended");
 
   a_port_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

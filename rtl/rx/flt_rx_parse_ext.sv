@@ -1,226 +1,373 @@
-// IPv6 extension header walk over the held header window.
+// IPv6 extension header walk, advanced on every beat as the header bytes arrive.
 module flt_rx_parse_ext
   import flt_pkg::*;
   import flt_rx_parse_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          valid_i,
-    input  window_t       window_i,       // must hold still until valid_o
-    input  logic    [4:0] l3_offset_i,
-    input  logic    [7:0] next_header_i,
-    output logic          valid_o,
-    output chain_t        chain_o,
-    output l4_hdr_t       l4_hdr_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        accept_i,
+    input  logic                        first_i,
+    input  logic                        last_i,
+    input  logic        [          3:0] beat_i,         // beat index, saturated
+    input  beat_bytes_t                 data_i,         // zero past the end of the frame
+    input  logic        [BeatBytes-1:0] sum_mask_i,     // bytes fed to the transport sum
+    input  logic                        chain_i,        // first beat only
+    input  logic        [          7:0] first_type_i,   // first beat only
+    input  logic        [          4:0] l3_offset_i,    // valid from the second beat
+    output logic                        done_o,
+    output logic        [          4:0] blocks_o,
+    output logic        [          7:0] next_header_o,
+    output logic        [BeatBytes-1:0] hdr_write_o,
+    output beat_bytes_t                 hdr_bytes_o,
+    output logic                        ext_valid_o,
+    output logic        [         15:0] ext_neg_o
 );
 
-  localparam int unsigned Nodes = ExtBlocks + 1;
-  localparam int unsigned Fixed = ExtBlocks;  // node of the IPv6 header itself
-  localparam int unsigned NodeBits = 5;
-  localparam int unsigned Levels = 4;  // 2^4 steps cover every block
+  localparam int unsigned Slots = 5;  // the pending header and four block starts
+  localparam int unsigned SumBits = 25;
+  localparam int unsigned Words = BeatBytes / 2;
+  localparam int unsigned Rows = Words + 2;  // the words and the carry-save total
 
-  // The window seen from the start of the IPv6 header. The three VLAN cases are
-  // the only offsets, so this is a three-way select per byte.
-  function automatic logic [7:0] net_byte(window_t window, logic [4:0] l3, int unsigned index);
-    logic [7:0] value;
-    unique case (l3)
-      5'd18:   value = (18 + index < WindowBytes) ? window[18+index] : 8'h00;
-      5'd22:   value = (22 + index < WindowBytes) ? window[22+index] : 8'h00;
-      default: value = window[14+index];
-    endcase
-    return value;
+  // Every level of the tree turns each group of three rows into two.
+  function automatic int unsigned rows_at(int unsigned level);
+    int unsigned rows;
+    rows = Rows;
+    for (int unsigned i = 0; i < level; i++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
   endfunction
 
-  // STAGE 1: BLOCK FIELDS
-  logic [ExtBlocks-1:0][ 7:0] block_next;
-  logic [ExtBlocks-1:0][ 7:0] block_len;
-  logic [ExtBlocks-1:0][ 7:0] block_segments;
-  logic [ExtBlocks-1:0][17:0] block_sum;
+  function automatic int unsigned tree_levels();
+    int unsigned levels;
+    levels = 0;
+    for (int unsigned rows = Rows; rows > 2; rows = 2 * (rows / 3) + rows % 3) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned Levels = tree_levels();
+
+  typedef logic signed [7:0] block_t;
+
+  // WALK STATE
+  // The walk stands at block pos_q, whose header has type type_q. A routing header at lane 30
+  // waits one beat for its segments-left byte (pending_q).
+  logic       done_q;
+  logic [4:0] pos_q;
+  logic [7:0] type_q;
+  logic       pending_q;
+  logic [7:0] prev_next_q;  // lanes 30 and 31 of the previous beat
+  logic [7:0] prev_len_q;
+
+  assign done_o = done_q;
+  assign blocks_o = pos_q;
+  assign next_header_o = type_q;
+
+  // Block starts fall on lanes 2 + 8s after one VLAN tag and on 6 + 8s otherwise.
+  logic   lane6;
+  block_t base;
+
+  assign lane6 = l3_offset_i != 5'd18;
+  assign base  = (l3_offset_i == 5'd14) ? block_t'(6) : block_t'(7);
+
+  function automatic logic [7:0] lane_byte(beat_bytes_t data, int unsigned lane);
+    return (lane < BeatBytes) ? data[lane] : 8'h00;
+  endfunction
+
+  // SLOT FIELDS
+  // Slot 0 is the routing header left pending at lane 30, slots 1 to 4 the block starts.
+  logic   [Slots-1:0][      7:0] slot_next;
+  logic   [Slots-1:0][      7:0] slot_len;
+  logic   [Slots-1:0]            slot_fits;
+  logic   [Slots-1:0]            slot_clear;  // segments left is zero
+  logic   [Slots-1:0]            slot_zero;  // block 0
+  block_t [Slots-1:0]            slot_block;
+  logic   [Slots-1:0][      4:0] slot_after;  // block after the header
+  logic   [Slots-1:0][Slots-1:0] slot_to;  // slot after the header, if in this beat
+  logic   [Slots-1:0]            next_opts;  // the header named next is destination options
+  logic   [Slots-1:0]            next_routing;
+  logic   [Slots-1:0]            next_hop;
 
   always_comb begin
-    int unsigned at;
-    for (int unsigned q = 0; q < ExtBlocks; q++) begin
-      at = Ipv6HdrBytes + q * ExtBlockBytes;
-      block_next[q] = net_byte(window_i, l3_offset_i, at);
-      block_len[q] = net_byte(window_i, l3_offset_i, at + 1);
-      block_segments[q] = net_byte(window_i, l3_offset_i, at + 3);
-      block_sum[q] = '0;
-      for (int unsigned w = 0; w < ExtBlockBytes / 2; w++) begin
-        block_sum[q] += 18'({
-          net_byte(window_i, l3_offset_i, at + 2 * w),
-          net_byte(window_i, l3_offset_i, at + 2 * w + 1)
-        });
-      end
-    end
-  end
-
-  logic                       s1_valid;
-  logic [          4:0]       s1_l3;
-  logic [          7:0]       s1_first_next;
-  logic [ExtBlocks-1:0][ 7:0] s1_next;
-  logic [ExtBlocks-1:0][ 7:0] s1_len;
-  logic [ExtBlocks-1:0][ 7:0] s1_segments;
-  logic [ExtBlocks-1:0][17:0] s1_sum;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      s1_l3         <= l3_offset_i;
-      s1_first_next <= next_header_i;
-      s1_next       <= block_next;
-      s1_len        <= block_len;
-      s1_segments   <= block_segments;
-      s1_sum        <= block_sum;
-    end
-  end
-
-  // STAGE 2: SUCCESSOR OF EACH NODE
-  // Node q stands for a skipped header in block q, node Fixed for the IPv6 header.
-  // Its successor is the header it names, if that one is skipped too.
-  logic [Nodes-1:0][         8:0] target;
-  logic [Nodes-1:0][         7:0] target_type;
-  logic [Nodes-1:0][NodeBits-1:0] successor;
-
-  always_comb begin
-    logic [3:0] block;
-    logic       skippable;
-    logic       fits;
-    for (int unsigned r = 0; r < Nodes; r++) begin
-      if (r == Fixed) begin
-        target[r] = '0;
-        target_type[r] = s1_first_next;
+    int unsigned lane;
+    block_t      room;
+    for (int unsigned u = 0; u < Slots; u++) begin
+      slot_block[u] = block_t'({beat_i, 2'b00}) + block_t'(u) - block_t'(1) - base;
+      if (u == 0) begin
+        slot_next[u]  = prev_next_q;
+        slot_len[u]   = prev_len_q;
+        slot_clear[u] = data_i[1] == 8'h00;
       end else begin
-        target[r] = 9'(r) + 9'(s1_len[r]) + 9'd1;
-        target_type[r] = s1_next[r];
+        lane          = (lane6 ? 6 : 2) + 8 * (u - 1);
+        slot_next[u]  = lane_byte(data_i, lane);
+        slot_len[u]   = lane_byte(data_i, lane + 1);
+        slot_clear[u] = lane_byte(data_i, lane + 3) == 8'h00;
       end
-      block = target[r][3:0];
-      fits = target[r] < 9'(ExtBlocks) && target[r] + 9'(s1_len[block]) + 9'd1 <= 9'(ExtBlocks);
-      skippable = (target_type[r] == ProtoHopByHop && r == Fixed) ||
-          target_type[r] == ProtoDestOpts ||
-          (target_type[r] == ProtoRouting && s1_segments[block] == 8'd0);
-      successor[r] = (fits && skippable) ? NodeBits'(block) : NodeBits'(r);
+      room = block_t'(ExtBlocks - 1) - slot_block[u];
+      slot_fits[u] = slot_block[u] >= 0 && room >= 0 && slot_len[u] <= 8'(room);
+      slot_zero[u] = slot_block[u] == 0;
+      slot_after[u] = 5'(slot_block[u]) + slot_len[u][4:0] + 5'd1;
+      for (int unsigned v = 0; v < Slots; v++) begin
+        slot_to[u][v] = v > u && slot_len[u] == 8'(v - u - 1);
+      end
+      next_opts[u] = slot_next[u] == ProtoDestOpts;
+      next_routing[u] = slot_next[u] == ProtoRouting;
+      next_hop[u] = slot_next[u] == ProtoHopByHop;
     end
   end
 
-  logic                               s2_valid;
-  logic [          4:0]               s2_l3;
-  logic [    Nodes-1:0][         8:0] s2_target;
-  logic [    Nodes-1:0][         7:0] s2_type;
-  logic [    Nodes-1:0][NodeBits-1:0] s2_successor;
-  logic [ExtBlocks-1:0][        17:0] s2_sum;
+  // WALK ACROSS THIS BEAT
+  // Headers only point forward, so one pass over the slots in order follows the chain. The
+  // header types travel as three flags, and the full type only feeds the result.
+  logic [Slots-1:0]      arrive;
+  logic [Slots-1:0][7:0] arrive_type;
+  logic [Slots-1:0]      skip;
+  logic [Slots-1:0]      wait_segments;
+  logic [Slots-1:0]      stop;
+  logic [Slots-1:0]      leave;
+
+  always_comb begin
+    block_t entry;
+    logic   is_opts;
+    logic   is_routing;
+    logic   is_hop;
+    logic   enter;
+    entry = block_t'(pos_q) - slot_block[1];
+    skip  = '0;
+    for (int unsigned v = 0; v < Slots; v++) begin
+      enter = !done_q && ((v == 0) ? pending_q : !pending_q && entry == block_t'(v - 1));
+      arrive[v] = enter;
+      arrive_type[v] = enter ? type_q : 8'h00;
+      is_opts = enter && type_q == ProtoDestOpts;
+      is_routing = enter && type_q == ProtoRouting;
+      is_hop = enter && type_q == ProtoHopByHop;
+      for (int unsigned u = 0; u < v; u++) begin
+        arrive[v] = arrive[v] | (skip[u] & slot_to[u][v]);
+        arrive_type[v] = arrive_type[v] | ({8{skip[u] & slot_to[u][v]}} & slot_next[u]);
+        is_opts = is_opts | (skip[u] & slot_to[u][v] & next_opts[u]);
+        is_routing = is_routing | (skip[u] & slot_to[u][v] & next_routing[u]);
+        is_hop = is_hop | (skip[u] & slot_to[u][v] & next_hop[u]);
+      end
+      wait_segments[v] = v == Slots - 1 && lane6 && !last_i && is_routing && slot_fits[v];
+      skip[v] = slot_fits[v] && (is_opts || (is_routing && slot_clear[v] && !wait_segments[v]) ||
+                                 (is_hop && slot_zero[v]));
+      stop[v] = arrive[v] && !skip[v] && !wait_segments[v];
+      leave[v] = skip[v] && slot_to[v] == '0;
+    end
+  end
+
+  // RESULT
+  // Past the last beat every header reads as zero, so one more header of the skipped types
+  // is passed over and the walk stops on the hop-by-hop type it names.
+  logic       idle;
+  logic       idle_skip;
+  logic       step_pending;
+  logic       walk_done;
+  logic [4:0] walk_pos;
+  logic [7:0] walk_type;
+
+  always_comb begin
+    logic further;
+    logic tail;
+    idle = arrive == '0;
+    idle_skip = last_i && !done_q && pos_q < 5'(ExtBlocks) && (type_q == ProtoDestOpts ||
+        type_q == ProtoRouting || (type_q == ProtoHopByHop && pos_q == '0));
+    step_pending = |wait_segments;
+    walk_done = (idle && (done_q || last_i)) || |stop;
+    walk_pos = '0;
+    walk_type = '0;
+    if (idle) begin
+      walk_pos  = idle_skip ? pos_q + 1'b1 : pos_q;
+      walk_type = idle_skip ? ProtoHopByHop : type_q;
+    end
+    for (int unsigned v = 0; v < Slots; v++) begin
+      further = next_opts[v] || next_routing[v];
+      tail = last_i && further && slot_after[v] < 5'(ExtBlocks);
+      walk_done = walk_done || (leave[v] && (last_i || !further));
+      walk_pos = walk_pos | ({5{stop[v] || wait_segments[v]}} & 5'(slot_block[v])) |
+          ({5{leave[v]}} & (tail ? slot_after[v] + 1'b1 : slot_after[v]));
+      walk_type = walk_type | ({8{stop[v]}} & arrive_type[v]) |
+          ({8{wait_segments[v]}} & ProtoRouting) | ({8{leave[v] && !tail}} & slot_next[v]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid <= 1'b0;
-    end else begin
-      s2_valid <= s1_valid;
+      done_q    <= 1'b1;
+      pos_q     <= '0;
+      type_q    <= '0;
+      pending_q <= 1'b0;
+    end else if (accept_i && first_i) begin
+      // Every chain type skips a header of zeros at block 0.
+      done_q    <= !chain_i || last_i;
+      pos_q     <= (chain_i && last_i) ? 5'd1 : 5'd0;
+      type_q    <= (chain_i && last_i) ? ProtoHopByHop : first_type_i;
+      pending_q <= 1'b0;
+    end else if (accept_i) begin
+      done_q    <= walk_done;
+      pos_q     <= walk_pos;
+      type_q    <= walk_type;
+      pending_q <= step_pending;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid) begin
-      s2_l3        <= s1_l3;
-      s2_target    <= target;
-      s2_type      <= target_type;
-      s2_successor <= successor;
-      s2_sum       <= s1_sum;
+    if (accept_i) begin
+      prev_next_q <= data_i[BeatBytes-2];
+      prev_len_q  <= data_i[BeatBytes-1];
     end
   end
 
-  // STAGE 3: POINTER DOUBLING TO THE LAST SKIPPED HEADER
-  logic [NodeBits-1:0] final_node;
+  // TRANSPORT HEADER IN THIS BEAT
+  // When the walk stops on a block of this beat, the transport header starts on its lane.
+  always_comb begin
+    int unsigned lane;
+    hdr_write_o = '0;
+    hdr_bytes_o = '0;
+    for (int unsigned v = 1; v < Slots; v++) begin
+      lane = (lane6 ? 6 : 2) + 8 * (v - 1);
+      for (int unsigned i = 0; i < BeatBytes; i++) begin
+        if (stop[v] && lane + i < BeatBytes) begin
+          hdr_write_o[i] = 1'b1;
+          hdr_bytes_o[i] = hdr_bytes_o[i] | lane_byte(data_i, lane + i);
+        end
+      end
+    end
+  end
+
+  // SKIPPED BYTES
+  // The transport sum of a chain frame starts after the IPv6 header, so the skipped blocks are
+  // summed here and subtracted in the verdict. Three stages, in step with flt_csum_acc.
+  logic                   word_valid_q;
+  logic                   word_first_q;
+  logic                   word_last_q;
+  logic [      3:0]       word_beat_q;
+  logic [Words-1:0][15:0] word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= accept_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_i) begin
+      word_first_q <= first_i;
+      word_last_q  <= last_i;
+      word_beat_q  <= beat_i;
+      for (int unsigned w = 0; w < Words; w++) begin
+        word_q[w] <= {
+          sum_mask_i[2*w] ? data_i[2*w] : 8'h00, sum_mask_i[2*w+1] ? data_i[2*w+1] : 8'h00
+        };
+      end
+    end
+  end
+
+  // A routing header left pending counts as skipped. If it is not, the frame is not TCP or
+  // UDP and the sum is unused.
+  logic [SumBits-1:0] acc_sum_q;
+  logic [SumBits-1:0] acc_carry_q;
+  logic [SumBits-1:0] tree_sum;
+  logic [SumBits-1:0] tree_carry;
+  logic               fold_valid_q;
 
   always_comb begin
-    logic [Nodes-1:0][NodeBits-1:0] jump;
-    logic [Nodes-1:0][NodeBits-1:0] jump_next;
-    jump = s2_successor;
+    logic        [SumBits-1:0] rows     [Rows];
+    logic        [SumBits-1:0] next_rows[Rows];
+    int unsigned               groups;
+    block_t                    block;
+    block_t                    skipped;
+    skipped = block_t'(pos_q) + block_t'(pending_q);
+    for (int unsigned w = 0; w < Words; w++) begin
+      block = block_t'({word_beat_q, 2'b00}) - base +
+          block_t'(((lane6 ? 2 : 6) + 2 * w) / 8) - block_t'(1);
+      rows[w] = (block < skipped) ? SumBits'(word_q[w]) : '0;
+    end
+    rows[Words]   = word_first_q ? '0 : acc_sum_q;
+    rows[Words+1] = word_first_q ? '0 : acc_carry_q;
     for (int unsigned level = 0; level < Levels; level++) begin
-      for (int unsigned r = 0; r < Nodes; r++) begin
-        jump_next[r] = jump[jump[r]];
+      next_rows = rows;
+      groups = rows_at(level) / 3;
+      for (int unsigned g = 0; g < groups; g++) begin
+        next_rows[2*g] = rows[3*g] ^ rows[3*g+1] ^ rows[3*g+2];
+        next_rows[2*g+1] = ((rows[3*g] & rows[3*g+1]) | (rows[3*g] & rows[3*g+2]) |
+                            (rows[3*g+1] & rows[3*g+2])) << 1;
       end
-      jump = jump_next;
+      for (int unsigned r = 0; r < rows_at(level) % 3; r++) begin
+        next_rows[2*groups+r] = rows[3*groups+r];
+      end
+      rows = next_rows;
     end
-    final_node = jump[Fixed];
+    tree_sum   = rows[0];
+    tree_carry = rows[1];
   end
-
-  logic                       s3_valid;
-  logic [          4:0]       s3_l3;
-  logic [          4:0]       s3_blocks;
-  logic [          7:0]       s3_type;
-  logic [ExtBlocks-1:0][17:0] s3_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid <= 1'b0;
+      fold_valid_q <= 1'b0;
     end else begin
-      s3_valid <= s2_valid;
+      fold_valid_q <= word_valid_q && word_last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_valid) begin
-      s3_l3     <= s2_l3;
-      s3_blocks <= 5'(s2_target[final_node]);
-      s3_type   <= s2_type[final_node];
-      s3_sum    <= s2_sum;
+    if (word_valid_q) begin
+      acc_sum_q   <= tree_sum;
+      acc_carry_q <= tree_carry;
     end
   end
 
-  // STAGE 4: TRANSPORT HEADER AND SKIPPED SUM
-  localparam int unsigned RegionBytes = WindowBytes - 14;
-
-  logic [RegionBytes-1:0][7:0] net_region;
+  // FOLD
+  logic [17:0] total;
+  logic [16:0] once;
+  logic [15:0] twice;
 
   always_comb begin
-    for (int unsigned j = 0; j < RegionBytes; j++) begin
-      net_region[j] = net_byte(window_i, s3_l3, j);
+    total = 18'(acc_sum_q[15:0]) + 18'(acc_carry_q[15:0]) + 18'(acc_sum_q[SumBits-1:16]) +
+        18'(acc_carry_q[SumBits-1:16]);
+    once = 17'(total[15:0]) + 17'(total[17:16]);
+    twice = once[15:0] + 16'(once[16]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_valid_o <= 1'b0;
+    end else begin
+      ext_valid_o <= fold_valid_q;
     end
   end
 
-  always_comb begin
-    chain_o.blocks = s3_blocks;
-    chain_o.next_header = s3_type;
-    chain_o.ext_sum = '0;
-    for (int unsigned q = 0; q < ExtBlocks; q++) begin
-      if (5'(q) < s3_blocks) begin
-        chain_o.ext_sum += 22'(s3_sum[q]);
-      end
-    end
-    for (int unsigned i = 0; i < L4HdrBytes; i++) begin
-      l4_hdr_o[i] = net_region[Ipv6HdrBytes+i+32'(s3_blocks)*ExtBlockBytes];
+  always_ff @(posedge clk_i) begin
+    if (fold_valid_q) begin
+      ext_neg_o <= ~twice;
     end
   end
-
-  assign valid_o = s3_valid;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  a_known_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_o))
-  else $error("flt_rx_parse_ext: valid_o unknown");
-
-  a_window_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_valid || s2_valid || s3_valid |-> $stable(
-      window_i
+  a_known_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {done_q, pending_q, ext_valid_o}
   ))
-  else $error("flt_rx_parse_ext: window changed during the walk");
+  else $error("flt_rx_parse_ext: unknown walk state");
 
   a_blocks_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid |-> s3_blocks <= 5'(ExtBlocks))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pos_q <= 5'(ExtBlocks))
   else $error("flt_rx_parse_ext: walked past 128 bytes");
 
-  a_one_walk :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_i |-> !s1_valid && !s2_valid && !s3_valid)
-  else $error("flt_rx_parse_ext: walks overlap");
+  a_one_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_i && !first_i |-> $onehot0(
+      {stop, wait_segments, leave}
+  ))
+  else $error("flt_rx_parse_ext: walk ended twice in one beat");
+
+  a_pending_lane30 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> !done_q && lane6)
+  else $error("flt_rx_parse_ext: pending header without a lane-30 block");
 `endif
 
 endmodule

@@ -44,11 +44,9 @@ module flt_rx_parse_hdr
   logic         [ 8:0] hdr_end;
   logic         [ 5:0] opt_len;
   logic         [15:0] l4_len;
-  logic         [15:0] ext_neg;
   tuple_t              tuple;
 
   always_comb begin
-    logic [16:0] partial;
     ipv4 = front_i.net == NET_IPV4 && front_i.ip_valid;
     ipv6 = front_i.net == NET_IPV6 && front_i.ip_valid;
     l4_offset = chain_i ? 8'(front_i.l3_offset) + 8'(Ipv6HdrBytes) + {chain_res_i.blocks, 3'b000} :
@@ -87,8 +85,6 @@ module flt_rx_parse_hdr
 
     opt_len = (cls == CLS_TCP) ? 6'({data_offset, 2'b00}) - 6'(TcpFixedBytes) : '0;
     l4_len = 16'(front_i.l3_offset) + front_i.ip_len[15:0] - 16'(l4_offset);
-    partial = 17'(chain_res_i.ext_sum[15:0]) + 17'(chain_res_i.ext_sum[21:16]);
-    ext_neg = chain_i ? ~fold17(partial) : '0;
 
     tuple = '0;
     tuple.port = port_i;
@@ -117,7 +113,6 @@ module flt_rx_parse_hdr
   logic         [ 3:0] s1_data_offset;
   logic         [ 8:0] s1_hdr_end;
   logic         [15:0] s1_l4_len;
-  logic         [15:0] s1_ext_neg;
   logic                s1_udp_zero;
   tuple_t              s1_tuple;
   logic         [31:0] s1_seq;
@@ -146,7 +141,6 @@ module flt_rx_parse_hdr
       s1_data_offset <= data_offset;
       s1_hdr_end     <= hdr_end;
       s1_l4_len      <= l4_len;
-      s1_ext_neg     <= ext_neg;
       s1_udp_zero    <= {l4_hdr_i[6], l4_hdr_i[7]} == 16'h0000;
       s1_tuple       <= tuple;
       s1_seq         <= be32(l4_hdr_i, 4);
@@ -194,7 +188,7 @@ module flt_rx_parse_hdr
       payload_len = frame_len_t'(payload_raw);
     end
 
-    pseudo = 18'(s1_proto) + 18'(s1_l4_len) + 18'(s1_ext_neg);
+    pseudo = 18'(s1_proto) + 18'(s1_l4_len);
     pseudo_once = 17'(pseudo[15:0]) + 17'(pseudo[17:16]);
 
     ctx_o = '0;
@@ -206,7 +200,6 @@ module flt_rx_parse_hdr
     ctx_o.need_len = 18'(s1_front.l3_offset) + 18'(s1_front.ip_len) + 18'(FcsBytes);
     ctx_o.hdr_end = s1_hdr_end;
     ctx_o.pseudo_sum = fold17(pseudo_once);
-    ctx_o.ext_neg = s1_ext_neg;
   end
 
   assign ctx_valid_o = s1_valid;

@@ -4,8 +4,7 @@ package flt_rx_parse_pkg;
   import flt_pkg::*;
 
   // SIZES
-  localparam int unsigned WindowBeats = 8;
-  localparam int unsigned WindowBytes = WindowBeats * BeatBytes;
+  localparam int unsigned HeaderBeats = 8;  // every header byte the parser reads
   localparam int unsigned HeadBytes = 64;  // Ethernet and IP addresses
   localparam int unsigned L4HdrBytes = 60;
   localparam int unsigned TcpFixedBytes = 20;
@@ -13,7 +12,6 @@ package flt_rx_parse_pkg;
   localparam int unsigned OptBytes = L4HdrBytes - TcpFixedBytes;
   localparam int unsigned Ipv4HdrBytes = 20;
   localparam int unsigned Ipv6HdrBytes = 40;
-  localparam int unsigned ExtBlockBytes = 8;
   localparam int unsigned ExtBlocks = 16;  // 128 bytes of extension headers
   localparam int unsigned FcsBytes = 4;
   localparam int unsigned MaxFrameLen = (1 << FrameLenBits) - 1;
@@ -31,7 +29,6 @@ package flt_rx_parse_pkg;
   localparam logic [7:0] ProtoDestOpts = 8'd60;
 
   typedef logic [BeatBytes-1:0][7:0] beat_bytes_t;
-  typedef logic [WindowBytes-1:0][7:0] window_t;
   typedef logic [HeadBytes-1:0][7:0] head_t;
   typedef logic [L4HdrBytes-1:0][7:0] l4_hdr_t;
 
@@ -57,7 +54,7 @@ package flt_rx_parse_pkg;
     logic        fragment;
     logic        chain;        // IPv6 with extension headers to skip
     logic [7:0]  l4_offset;    // meaningless for chain frames
-    logic [8:0]  hdr_need;     // bytes that hold every field the parser reads
+    logic [8:0]  hdr_need;     // header extent, unused for chain frames
   } front_t;
 
   // Byte ranges [low, high) of the frame fed to the three accumulators
@@ -72,9 +69,8 @@ package flt_rx_parse_pkg;
 
   // IPv6 extension header walk
   typedef struct packed {
-    logic [4:0]  blocks;       // 8-byte blocks skipped, 0 to 16
-    logic [7:0]  next_header;
-    logic [21:0] ext_sum;      // unfolded sum of the skipped blocks
+    logic [4:0] blocks;       // 8-byte blocks skipped, 0 to 16
+    logic [7:0] next_header;
   } chain_t;
 
   // Per-frame inputs of the verdict, in frame order
@@ -86,8 +82,7 @@ package flt_rx_parse_pkg;
     logic        chain;
     logic [17:0] need_len;     // l3_offset + ip_len + FCS
     logic [8:0]  hdr_end;
-    logic [15:0] pseudo_sum;   // protocol and length, less the extension headers
-    logic [15:0] ext_neg;      // complement of the extension header sum
+    logic [15:0] pseudo_sum;   // protocol and transport length
   } ctx_t;
 
   // Option fields of tcp_info_t filled by the option walker
@@ -168,8 +163,6 @@ package flt_rx_parse_pkg;
       front.hdr_need = 9'(l3);
     end else if (!front.ip_valid) begin
       front.hdr_need = 9'(l3 + 1);
-    end else if (front.chain) begin
-      front.hdr_need = 9'(WindowBytes);
     end else if (front.fragment) begin
       front.hdr_need = 9'(l3 + Ipv4HdrBytes);
     end else if (front.proto == ProtoTcp) begin

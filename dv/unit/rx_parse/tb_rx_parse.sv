@@ -8,9 +8,6 @@ module tb_rx_parse #(
   localparam cfg_t CFG = (BUILD == 0) ? CFG_100G : CFG_4X25G;
   localparam int unsigned Ports = CFG.num_ports;
   localparam int unsigned LatencyBound = 4;
-  // IPv6 frames that start an extension header walk stall the input for four cycles
-  // and report four cycles later than other frames.
-  localparam int unsigned ChainLatencyBound = 8;
   localparam int unsigned MaxFrames = 8192;
 
   // CLOCK AND RESET
@@ -527,15 +524,15 @@ module tb_rx_parse #(
   endfunction
 
   // SCOREBOARD
-  bytes_t      frame_data                                                            [MaxFrames];
-  port_t       frame_port                                                            [MaxFrames];
-  bit          frame_error                                                           [MaxFrames];
-  bit          frame_chain                                                           [MaxFrames];
-  hdr_desc_t   exp_hdr                                                               [MaxFrames];
-  verdict_t    exp_verdict                                                           [MaxFrames];
-  pool_t       exp_pool                                                              [MaxFrames];
-  int unsigned last_cycle                                                            [MaxFrames];
-  bit          last_seen                                                             [MaxFrames];
+  bytes_t      frame_data                          [MaxFrames];
+  port_t       frame_port                          [MaxFrames];
+  bit          frame_error                         [MaxFrames];
+  bit          frame_chain                         [MaxFrames];
+  hdr_desc_t   exp_hdr                             [MaxFrames];
+  verdict_t    exp_verdict                         [MaxFrames];
+  pool_t       exp_pool                            [MaxFrames];
+  int unsigned last_cycle                          [MaxFrames];
+  bit          last_seen                           [MaxFrames];
 
   int unsigned next_id = 0;  // frames queued
   int unsigned drive_id = 0;  // frame on the input
@@ -546,7 +543,7 @@ module tb_rx_parse #(
   int unsigned verdict_id = 0;
   int unsigned errors = 0;
   int unsigned checked = 0;
-  int unsigned class_count                                                           [        8];
+  int unsigned class_count                         [        8];
   int unsigned option_errors = 0;
   int unsigned truncated_frames = 0;
   int unsigned failed_checks = 0;
@@ -556,7 +553,6 @@ module tb_rx_parse #(
   int unsigned bubble_pct = 0;
   int unsigned stall_pct = 0;
   bit          latency_check = 1;
-  bit          chain_strict = 0;  // hold extension header frames to the common bound
 
   task automatic fail(string message);
     errors++;
@@ -693,10 +689,6 @@ module tb_rx_parse #(
     );
   endfunction
 
-  function automatic int unsigned bound(int unsigned id);
-    return (frame_chain[id] && !chain_strict) ? ChainLatencyBound : LatencyBound;
-  endfunction
-
   always @(posedge clk) begin
     beat_t expected;
     if (rst_n && out_valid && out_ready) begin
@@ -749,9 +741,8 @@ module tb_rx_parse #(
         end
         if (last_seen[hdr_id]) begin
           latency = cycle - last_cycle[hdr_id];
-          if (latency_check && !frame_chain[hdr_id] && latency > max_hdr_latency)
-            max_hdr_latency = latency;
-          if (latency_check && latency > bound(hdr_id)) begin
+          if (latency_check && latency > max_hdr_latency) max_hdr_latency = latency;
+          if (latency_check && latency > LatencyBound) begin
             fail($sformatf("frame %0d: descriptor %0d cycles after the last beat", hdr_id, latency
                  ));
           end
@@ -771,6 +762,10 @@ module tb_rx_parse #(
       end else begin
         e = exp_verdict[verdict_id];
         sums = !e.truncated && e.len_ok;
+        // A chain frame's sum is found by subtraction, so its zero reads as 0xFFFF.
+        if (frame_chain[verdict_id] && e.l4_sum == 16'h0000 && verdict.l4_sum == 16'hFFFF) begin
+          e.l4_sum = 16'hFFFF;
+        end
         if ($isunknown(
                 verdict
             ) || verdict.frame_len != e.frame_len || verdict.fcs_ok != e.fcs_ok || verdict.mac_error
@@ -789,10 +784,10 @@ module tb_rx_parse #(
                ));
         end
         latency = cycle - last_cycle[verdict_id];
-        if (latency_check && !frame_chain[verdict_id] && latency > max_verdict_latency) begin
+        if (latency_check && latency > max_verdict_latency) begin
           max_verdict_latency = latency;
         end
-        if (latency_check && latency > bound(verdict_id)) begin
+        if (latency_check && latency > LatencyBound) begin
           fail($sformatf("frame %0d: verdict %0d cycles after the last beat", verdict_id, latency));
         end
         class_count[exp_hdr[verdict_id].cls]++;
@@ -938,6 +933,36 @@ module tb_rx_parse #(
     if ($urandom % 25 == 0) s.ip_len_delta = int'($urandom % 40) - 20;
     if ($urandom % 10 == 0) s.tail = $urandom % 40;
     if ($urandom % 20 == 0) s.cut = 20 + $urandom % 120;
+    return s;
+  endfunction
+
+  // Short IPv6 frames whose headers often end in their last beat
+  function automatic spec_t chain_spec();
+    /*verilator no_inline_task*/
+    spec_t       s;
+    int unsigned pick;
+    s = tcp_spec(($urandom % 3 == 0) ? $urandom % 40 : 0);
+    s.net = 6;
+    s.version = 6;
+    s.tags = $urandom % 3;
+    s.qinq = $urandom % 2;
+    s.vid = $urandom & 12'hFFF;
+    pick = $urandom % 100;
+    s.proto = (pick < 40) ? 6 : (pick < 75) ? 17 : (pick < 90) ? 59 : 58;
+    s.ext_count = 1 + $urandom % 8;
+    for (int unsigned e = 0; e < s.ext_count; e++) begin
+      pick = $urandom % 10;
+      s.ext_type[e] = (e == 0 && pick < 3) ? 0 : (pick < 5) ? 60 : (pick < 9) ? 43 : 44;
+      if ($urandom % 25 == 0) s.ext_type[e] = 0;
+      s.ext_len[e] = ($urandom % 8 == 0) ? $urandom % 16 : $urandom % 2;
+      s.ext_segments[e] = ($urandom % 5 == 0) ? 1 + $urandom % 3 : 0;
+      if (s.ext_type[e] == 44) s.ext_len[e] = 0;
+    end
+    if ($urandom % 4 == 0) random_options(s);
+    if ($urandom % 8 == 0) s.cut = 30 + $urandom % 120;
+    if ($urandom % 15 == 0) s.ip_len_delta = int'($urandom % 40) - 20;
+    if ($urandom % 10 == 0) s.tail = $urandom % 20;
+    s.bad_l4_csum = $urandom % 10 == 0;
     return s;
   endfunction
 
@@ -1123,6 +1148,28 @@ module tb_rx_parse #(
     s.ext_count = 8;
     queue_spec(s);
 
+    // A routing header on lane 30, whose segments-left byte opens the next beat, with and
+    // without tags, ending in that beat or cut short
+    for (int unsigned tags = 0; tags <= 2; tags += 2) begin
+      for (int unsigned segments = 0; segments < 2; segments++) begin
+        for (int unsigned cut = 0; cut <= 63; cut += 63) begin
+          s = tcp_spec(0);
+          s.net = 6;
+          s.version = 6;
+          s.tags = tags;
+          s.ext_count = (tags == 0) ? 2 : 1;
+          s.ext_type = (tags == 0) ? '{0, 43, 0, 0, 0, 0, 0, 0} : '{43, 0, 0, 0, 0, 0, 0, 0};
+          s.ext_len = '{0, 0, 0, 0, 0, 0, 0, 0};
+          s.ext_segments = '{0, 0, 0, 0, 0, 0, 0, 0};
+          s.ext_segments[s.ext_count-1] = segments;
+          s.cut = cut;
+          queue_spec(s);
+          s.proto = 17;
+          queue_spec(s);
+        end
+      end
+    end
+
     // Errors at the end of the frame: FCS, MAC error, cut inside the headers, runts
     s = tcp_spec(100);
     s.bad_fcs = 1;
@@ -1179,6 +1226,23 @@ module tb_rx_parse #(
       fail($sformatf("%0d beats took %0d cycles", beats, cycle - start + 1));
     end
     $display("line rate: %0d frames, %0d beats in %0d cycles", frames, beats, cycle - start + 1);
+  endtask
+
+  // Back-to-back extension header frames with every ready high: in_ready must never drop.
+  task automatic chain_burst(int unsigned frames);
+    int unsigned drops;
+    int unsigned first_id;
+    first_id = next_id;
+    for (int unsigned i = 0; i < frames; i++) queue_spec(chain_spec(), random_port());
+    drops = 0;
+    @(posedge clk);
+    while (drive_id == first_id && drive_offset == 0) @(posedge clk);
+    while (drive_id < next_id) begin
+      @(posedge clk);
+      if (drive_id < next_id && !in_ready) drops++;
+    end
+    if (drops != 0) fail($sformatf("in_ready low for %0d cycles in the chain burst", drops));
+    $display("chain burst: %0d frames, in_ready low %0d cycles", frames, drops);
   endtask
 
   // MAIN
@@ -1241,8 +1305,7 @@ module tb_rx_parse #(
         wait_drained();
       end
       "ext_latency": begin
-        // Short IPv6 frames with extension headers, held to the common bound
-        chain_strict = 1;
+        // Short IPv6 frames with extension headers, then a burst of varied ones
         for (int unsigned i = 0; i < 20; i++) begin
           spec_t s;
           s = tcp_spec($urandom % 40);
@@ -1253,6 +1316,8 @@ module tb_rx_parse #(
           s.ext_len = '{0, 1, 0, 0, 0, 0, 0, 0};
           queue_spec(s, random_port());
         end
+        wait_drained();
+        chain_burst(1500);
         wait_drained();
       end
       default: fail($sformatf("unknown test %s", test));

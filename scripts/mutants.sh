@@ -105,6 +105,8 @@ PY
     echo "MUTANT $id ERROR: wall-clock timeout is no kill"
   elif grep -q '^FAIL' <<< "$output"; then
     echo "MUTANT $id KILLED by $test"
+  elif grep -q "^$id	" "$root/dv/mutant_waivers.txt" 2>/dev/null; then
+    echo "MUTANT $id WAIVED: $(grep "^$id	" "$root/dv/mutant_waivers.txt" | cut -f2)"
   else
     echo "MUTANT $id SURVIVED $unit $file:$line"
   fi
@@ -121,8 +123,9 @@ run() {
   while IFS= read -r row; do printf '%s\0' "$row"; done < "$root/build/mutant_rows.txt" \
     | xargs -0 -P "$(nproc)" -I{} bash -c 'run_one "$1"' _ {} | sort | tee "$root/build/mutant_results.txt"
   killed=$(grep -c 'KILLED' "$root/build/mutant_results.txt")
-  other=$(( rows - killed ))
-  echo "mutants: $killed killed, $other not killed of $rows"
+  waived=$(grep -c 'WAIVED' "$root/build/mutant_results.txt")
+  other=$(( rows - killed - waived ))
+  echo "mutants: $killed killed, $waived waived, $other not killed of $rows"
   [ "$other" -eq 0 ]
 }
 

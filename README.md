@@ -42,7 +42,7 @@ size for layout, unit by unit.
 | `make lint` | Verilator `-Wall` and slang on both builds, and the C header |
 | `make elab` | Yosys (`read_slang`) over each build: no latch, loop, undriven or multiply driven net |
 | `make mutants` | planted one-line faults from `dv/mutants.tsv`, each run against its unit test |
-| `make model` | the Murphi protocol models (outside CI) |
+| `make model` | the Murphi protocol models, outside CI (needs Debian's `rumur`) |
 | `make ci` | lint, elab, mutants and test in turn, as `.ci/run` calls it |
 
 `.ci/run` installs what is missing and runs `make ci`. Verilator 5.052, slang and Yosys with `read_slang`
@@ -67,7 +67,52 @@ come with the machine image.
 
 ## Results
 
-Every figure below was measured by the named make target on this repository's tests.
+Each figure was measured by the make target named beside it. Targets are the requirements' figures. No
+synthesis or layout run is part of the project yet, so no timing figure is claimed.
 
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
+| receive port, 64/65-byte frames back to back, 100G | 2,004 frames, no drop | no drop at line rate | `make test-rx_port` |
+| receive ports, 4 x 25G at line rate | 4,816 frames, no drop | no drop at line rate | `make test-rx_port` |
+| parser throughput, 64/65-byte frames back to back | 1,400 beats in 1,400 cycles | one beat a cycle | `make test-rx_parse` |
+| parser verdict after the last beat | 4 cycles | 4 cycles | `make test-rx_parse` |
+| lookup rate with inserts and deletes running | one per 2.000 cycles | one per two cycles | `make test-lookup` |
+| lookup fill | 4,096 entries without a failed insert, several seeds | 4,096 connections | `make test-lookup` |
+| segment buffer at 100 Gb/s, 64/65-byte and mixed frames, walker running | 0 writer stalls | no drop | `make test-bufmgr` |
+| release walker | two cycles per buffer plus two | two cycles per buffer held | `make test-bufmgr` |
+| connection pipeline event rate | one event per two cycles | one per two cycles | `make test-conn` |
+| ACK generation | 2 to 4 cycles per ACK | one ACK per 7.2 cycles at 64-byte line rate | `make test-ackgen` |
+| egress, 60-byte frames (100G) | 2.01 cycles per frame (265 Mpps) | 148.8 Mpps | `make test-egress` |
+| AXI reads outstanding | 32 reached, never exceeded | 32 | `make test-axi` |
+| receive message model | 3,184,521 states, no error or deadlock | passes | `make model` |
+| connection pipeline model | 4,382,720 states, no error | passes | `make model` |
+
+The end-to-end targets are not measured yet, because placement, the command queue and transmit are not
+built: 100 Gb/s receive into host rings on 1 and 4,096 connections, 64 cycles from last beat to completion
+write, 100 Gb/s TSO transmit, and the c = 1 buffer shares.
+
+## Known issues
+
+Features not built yet:
+- IPv4 reassembly (flt_frag), the out-of-order store (flt_ooo), host placement with completions and digests
+  (flt_place), transmit segmentation (flt_tso), timers and retransmission (flt_rtx).
+- The command queue, the host rings, doorbells and per-connection counters of the register map. Until they
+  land no connection can be installed, so at the top every received frame ends in a counter and the AXI and
+  MAC transmit ports stay idle (assertions in `flt_toe` state this).
+- Pass-through placement: the pass-through ring counts as full, so every frame not offloaded is dropped and
+  counted in `PASS_DROP`.
+- The hardware slow path of flt_conn: every prediction miss goes to the exception path. Islands, steals,
+  transmit grants, timers, congestion control and window-update ACKs are not in flt_conn yet.
+- Buffer manager admission by c times F, stealing, the pool reserve, the scrubber, the audit, free epochs
+  and releasing bits.
+- Coverage, formal proofs, `make synth` and `make pnr` are not part of the project yet.
+
+Behaviour that users should know:
+- A non-IP frame over 2,048 bytes, or an IP frame whose trailing bytes past the datagram cross its pool
+  size, is dropped as an overrun, because the pool is chosen from the first beat.
+- A lookup stash entry stays in the stash after deletes free room in the table.
+- For an IPv6 frame with extension headers whose transport bytes are all zero, the parser's L4 partial sum
+  reads 0xFFFF rather than 0x0000 (the two one's-complement zeros).
+- The 1/16 layout configurations limit frames to 768 bytes at the receive ports and 764 bytes at egress,
+  because their FIFOs are smaller than a maximum frame.
+- Two mutants are waived as equivalent (`dv/mutant_waivers.txt`).

@@ -786,8 +786,9 @@ an installed connection is processed by the engine. An offloaded segment that fa
 is dropped and counted. Every other frame goes to the pass-through ring with its check status. IPv4
 fragments are reassembled first and the datagram is then handled as above.
 
-Each frame is written into one buffer whose pool is chosen from its first beat: the smallest of 256 B,
-2 KiB and 9 KiB that holds the L2 header, the IP length and the FCS, and 2 KiB for a non-IP frame. A frame
+Each frame is written into one buffer whose pool is chosen from its first 32 bytes: the smallest of
+256 B, 2 KiB and 9 KiB that holds the L2 header, the IP length and the FCS, the 9 KiB pool when none does,
+and 2 KiB for a non-IP frame. A frame
 that is longer than its buffer, for example a non-IP frame over 2,048 bytes or an IP frame with trailing
 bytes past its datagram that cross a pool size, is dropped and counted in ``RX_DROP_OVERRUN``. A frame whose
 pool is empty is dropped and counted in ``RX_DROP_NOBUF``.

@@ -1,5 +1,6 @@
 # Fairlead-TOE build, lint and test targets.
 SHELL := /bin/bash
+MAKEFLAGS += --no-print-directory
 BUILDS := 100g 4x25g
 JOBS ?= $(shell nproc)
 UNIT_DIRS := $(sort $(patsubst %/runs.txt,%,$(wildcard dv/unit/*/runs.txt)))

@@ -60,6 +60,8 @@ module flt_ctrl_regs
   localparam logic [ApbAddrBits-1:0] AddrErrCause = 16'h0038;
   localparam logic [ApbAddrBits-1:0] AddrTsDiv = 16'h003C;
   localparam logic [ApbAddrBits-1:0] AddrCounterBase = 16'h0100;
+  localparam logic [ApbAddrBits-1:0] AddrCounterEnd = 16'h0180;  // spare slots read as zero
+  localparam int unsigned CounterIndexBits = 5;
   localparam logic [ApbAddrBits-1:0] AddrQuarCount = 16'h0188;
   localparam logic [ApbAddrBits-1:0] AddrQuarBase = 16'h1000;
 
@@ -71,7 +73,7 @@ module flt_ctrl_regs
   logic read_access;
   logic full_strobe;
   logic counter_window;
-  logic [$clog2(GlobalCounters)-1:0] counter_index;
+  logic [CounterIndexBits-1:0] counter_index;
   logic [ApbAddrBits-1:0] word_addr;
 
   assign access = psel_i && penable_i && pready_o;
@@ -79,9 +81,8 @@ module flt_ctrl_regs
   assign read_access = access && !pwrite_i;
   assign full_strobe = &pstrb_i;
   assign word_addr = {paddr_i[ApbAddrBits-1:2], 2'b00};
-  assign counter_window = (word_addr >= AddrCounterBase)
-      && (word_addr < AddrCounterBase + ApbAddrBits'(4 * GlobalCounters));
-  assign counter_index = ($clog2(GlobalCounters))'((word_addr - AddrCounterBase) >> 2);
+  assign counter_window = (word_addr >= AddrCounterBase) && (word_addr < AddrCounterEnd);
+  assign counter_index = CounterIndexBits'((word_addr - AddrCounterBase) >> 2);
 
   // The bitmap word is looked up in the setup phase, so it is ready for the access phase
   logic quar_window;
@@ -164,7 +165,8 @@ module flt_ctrl_regs
   end
 
   // INTERRUPT STATUS
-  // A new event wins over a clear of the same bit in the same cycle, so no event is lost.
+  // A new event wins over a clear of the same bit in the same cycle, so no event is lost. ERROR reads
+  // as set while any error cause is, and clears with the causes.
   logic [IrqSources-1:0] irq_clear;
   logic [ErrCauses-1:0] err_clear;
   logic [IrqSources-1:0] irq_set;
@@ -173,7 +175,7 @@ module flt_ctrl_regs
       ? pwdata_i[IrqSources-1:0] : '0;
   assign err_clear = (write_access && full_strobe && word_addr == AddrErrCause)
       ? pwdata_i[ErrCauses-1:0] : '0;
-  assign irq_set = irq_event_i | {(|err_event_i), {(IrqSources - 1) {1'b0}}};
+  assign irq_set = irq_event_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,7 +266,7 @@ module flt_ctrl_regs
       end
       default: begin
         if (counter_window) begin
-          read_data = counter_q[counter_index];
+          read_data = (32'(counter_index) < GlobalCounters) ? counter_q[counter_index] : '0;
           read_only = 1'b1;
         end else if (quar_window) begin
           read_data = quar_word_i;

@@ -1,0 +1,898 @@
+module tb_ctrl_regs;
+
+  import flt_pkg::*;
+
+  timeunit 1ns / 1ps;
+
+  parameter int unsigned BUILD = 0;
+  localparam cfg_t CFG = build_cfg(BUILD);
+  localparam int unsigned QuarWords = CFG.conn_count / 32;
+  localparam int unsigned QuarIndexBits = $clog2(QuarWords);
+  localparam int unsigned PoolBits = BufBits + 1;
+
+  // REGISTER OFFSETS
+  localparam logic [15:0] AddrId = 16'h000;
+  localparam logic [15:0] AddrBuild = 16'h004;
+  localparam logic [15:0] AddrCtrl = 16'h008;
+  localparam logic [15:0] AddrStatus = 16'h00C;
+  localparam logic [15:0] AddrPool0 = 16'h010;
+  localparam logic [15:0] AddrAdmit = 16'h01C;
+  localparam logic [15:0] AddrTick = 16'h020;
+  localparam logic [15:0] AddrFragTimeout = 16'h024;
+  localparam logic [15:0] AddrModCount = 16'h028;
+  localparam logic [15:0] AddrModTime = 16'h02C;
+  localparam logic [15:0] AddrIrqStatus = 16'h030;
+  localparam logic [15:0] AddrIrqMask = 16'h034;
+  localparam logic [15:0] AddrErrCause = 16'h038;
+  localparam logic [15:0] AddrTsDiv = 16'h03C;
+  localparam logic [15:0] AddrCounters = 16'h100;
+  localparam logic [15:0] AddrQuarCount = 16'h188;
+  localparam logic [15:0] AddrQuarantine = 16'h1000;
+
+  localparam logic [31:0] IdValue = 32'h464C_5401;
+
+  typedef enum int unsigned {
+    ACC_RW,
+    ACC_RW_FROZEN,  // before enable
+    ACC_RO,
+    ACC_W1C,
+    ACC_UNMAPPED,
+    ACC_ABSENT      // in the map, but owned by a unit this block does not serve yet
+  } access_e;
+
+  typedef struct packed {
+    logic                                 enable;
+    logic [Pools-1:0][PoolBits-1:0]       pool;
+    logic [2:0]                           admit;
+    logic [15:0]                          tick;
+    logic [15:0]                          frag_timeout;
+    logic [15:0]                          mod_count;
+    logic [15:0]                          mod_time;
+    logic [15:0]                          ts_div;
+    logic [IrqSources-1:0]                irq;
+    logic [IrqSources-1:0]                mask;
+    logic [ErrCauses-1:0]                 err;
+    logic [GlobalCounters-1:0][31:0]      counters;
+    logic [2:0]                           status;
+    logic [ConnBits:0]                    quar_count;
+  } model_t;
+
+  // CLOCK AND DUT
+  logic clk;
+  logic rst_n;
+
+  logic [ApbAddrBits-1:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [2:0] pprot;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+
+  logic enable;
+  logic [BufBits:0] pool_count[Pools];
+  logic [2:0] admit_log2;
+  logic [15:0] tick_cycles;
+  logic [15:0] frag_timeout;
+  logic [15:0] irq_mod_count;
+  logic [15:0] irq_mod_time;
+  logic [15:0] ts_div;
+  logic init_done;
+  logic cfg_error;
+  logic cmd_idle;
+  logic [QuarIndexBits-1:0] quar_index;
+  logic [31:0] quar_word;
+  logic [ConnBits:0] quar_count;
+  logic [CounterIncBits-1:0] counter_inc[GlobalCounters];
+  logic [IrqSources-1:0] irq_event;
+  logic [ErrCauses-1:0] err_event;
+  logic irq;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  flt_ctrl_regs #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .paddr_i        (paddr),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .pprot_i        (pprot),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pready_o       (pready),
+      .prdata_o       (prdata),
+      .pslverr_o      (pslverr),
+      .enable_o       (enable),
+      .pool_count_o   (pool_count),
+      .admit_log2_o   (admit_log2),
+      .tick_cycles_o  (tick_cycles),
+      .frag_timeout_o (frag_timeout),
+      .irq_mod_count_o(irq_mod_count),
+      .irq_mod_time_o (irq_mod_time),
+      .ts_div_o       (ts_div),
+      .init_done_i    (init_done),
+      .cfg_error_i    (cfg_error),
+      .cmd_idle_i     (cmd_idle),
+      .quar_index_o   (quar_index),
+      .quar_word_i    (quar_word),
+      .quar_count_i   (quar_count),
+      .counter_inc_i  (counter_inc),
+      .irq_event_i    (irq_event),
+      .err_event_i    (err_event),
+      .irq_o          (irq)
+  );
+
+  // QUARANTINE BITMAP
+  logic [31:0] bitmap[QuarWords];
+
+  always @(posedge clk) quar_word <= bitmap[quar_index];
+
+  // BOOKKEEPING
+  int unsigned errors = 0;
+  int unsigned reads_checked = 0;
+  int unsigned writes_checked = 0;
+  int unsigned absent_hits = 0;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog = 64'd2_000_000;
+
+  int unsigned printed[string];
+
+  // Only the first two mismatches of a kind are printed, so one fault does not hide the others
+  function automatic void fail(string text);
+    string kind;
+    kind = text.substr(0, 14);
+    errors++;
+    if (!printed.exists(kind)) printed[kind] = 0;
+    if (printed[kind] < 2) $display("MISMATCH @%0d: %s", cycle, text);
+    printed[kind]++;
+  endfunction
+
+  // REFERENCE MODEL
+  function automatic logic [31:0] build_value();
+    return 32'(CFG.num_ports) | (32'($clog2(CFG.conn_count)) << 8) | (32'($clog2(CFG.seg_rows)) << 16);
+  endfunction
+
+  function automatic model_t reset_model();
+    model_t state;
+    state = '0;
+    state.pool[0] = PoolBits'(CFG.pool0_bufs);
+    state.pool[1] = PoolBits'(CFG.pool1_bufs);
+    state.pool[2] = PoolBits'(CFG.pool2_bufs);
+    state.tick = 16'd533;
+    state.frag_timeout = 16'd30000;
+    state.mod_count = 16'd1;
+    state.ts_div = 16'd1000;
+    return state;
+  endfunction
+
+  function automatic access_e decode(logic [15:0] addr);
+    logic [15:0] word;
+    word = {addr[15:2], 2'b00};
+    unique case (word)
+      AddrId, AddrBuild, AddrStatus, AddrQuarCount: return ACC_RO;
+      AddrCtrl, AddrAdmit, AddrFragTimeout, AddrModCount, AddrModTime, AddrIrqMask: return ACC_RW;
+      AddrPool0, AddrPool0 + 16'h4, AddrPool0 + 16'h8, AddrTick, AddrTsDiv: return ACC_RW_FROZEN;
+      AddrIrqStatus, AddrErrCause: return ACC_W1C;
+      default: ;
+    endcase
+    if (word >= AddrCounters && word <= 16'h17C) return ACC_RO;
+    if (word >= AddrQuarantine && word <= 16'h11FC) return ACC_RO;
+    if (word >= 16'h040 && word <= 16'h050) return ACC_ABSENT;
+    if (word >= 16'h060 && word <= 16'h0F0 && word[4:0] <= 5'h10) return ACC_ABSENT;
+    if (word == 16'h180 || word == 16'h184 || word >= 16'h4000 && word <= 16'hBFFC) return ACC_ABSENT;
+    return ACC_UNMAPPED;
+  endfunction
+
+  function automatic logic [IrqSources-1:0] irq_view(model_t state);
+    logic [IrqSources-1:0] view;
+    view = state.irq;
+    view[IrqError] = state.irq[IrqError] | (state.err != '0);
+    return view;
+  endfunction
+
+  function automatic logic [31:0] read_value(model_t state, logic [15:0] addr);
+    logic [15:0] word;
+    word = {addr[15:2], 2'b00};
+    if (word >= AddrCounters && word <= 16'h17C) begin
+      int unsigned index = (word - AddrCounters) / 4;
+      return index < GlobalCounters ? state.counters[index] : 32'h0;
+    end
+    if (word >= AddrQuarantine && word <= 16'h11FC) begin
+      int unsigned index = (word - AddrQuarantine) / 4;
+      return index < QuarWords ? bitmap[index] : 32'h0;
+    end
+    unique case (word)
+      AddrId: return IdValue;
+      AddrBuild: return build_value();
+      AddrCtrl: return 32'(state.enable);
+      AddrStatus: return 32'(state.status);
+      AddrPool0: return 32'(state.pool[0]);
+      AddrPool0 + 16'h4: return 32'(state.pool[1]);
+      AddrPool0 + 16'h8: return 32'(state.pool[2]);
+      AddrAdmit: return 32'(state.admit);
+      AddrTick: return 32'(state.tick);
+      AddrFragTimeout: return 32'(state.frag_timeout);
+      AddrModCount: return 32'(state.mod_count);
+      AddrModTime: return 32'(state.mod_time);
+      AddrIrqStatus: return 32'(irq_view(state));
+      AddrIrqMask: return 32'(state.mask);
+      AddrErrCause: return 32'(state.err);
+      AddrTsDiv: return 32'(state.ts_div);
+      AddrQuarCount: return 32'(state.quar_count);
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  model_t model;
+  model_t model_prev;
+  logic [2:0] irq_history;  // expected irq_o now, one and two cycles ago
+  logic [2:0] irq_lags = 3'b111;  // lags still consistent with irq_o
+  logic [1:0] read_lags = 2'b11;  // read data from this cycle's state or the one before
+
+  // The model keeps the state of the cycle that is ending, so every read is
+  // compared against the state before this edge (lag 0) and one cycle older
+  // (lag 1). The first read that tells them apart fixes the lag for the run.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model = reset_model();
+      model_prev = model;
+      model.status = {cmd_idle, cfg_error, init_done};
+      irq_history = '0;
+    end else begin
+      model_t next;
+      logic [31:0] lag0;
+      logic [31:0] lag1;
+      logic [1:0] hits;
+      access_e kind;
+      bit done;
+      bit allowed;
+
+      cycle++;
+      if (cycle > watchdog) begin
+        $display("TEST FAILED: watchdog at cycle %0d", cycle);
+        $finish;
+      end
+
+      // Outputs of the cycle that ends here
+      irq_history = {irq_history[1:0], |(irq_view(model) & model.mask)};
+      for (int lag = 0; lag < 3; lag++) begin
+        if (irq_lags[lag] && irq !== irq_history[lag]) irq_lags[lag] = 1'b0;
+      end
+      if (irq_lags == '0) begin
+        fail($sformatf("irq_o %b fits no constant lag (expected now %b, history %b)", irq, irq_history[0],
+                       irq_history));
+        irq_lags = 3'b111;
+      end
+
+      if (enable !== model.enable) fail($sformatf("enable_o %b, expected %b", enable, model.enable));
+      for (int pool = 0; pool < Pools; pool++) begin
+        if (pool_count[pool] !== model.pool[pool])
+          fail($sformatf("pool_count_o[%0d] %0d, expected %0d", pool, pool_count[pool], model.pool[pool]));
+      end
+      if (admit_log2 !== model.admit) fail($sformatf("admit_log2_o %0d, expected %0d", admit_log2, model.admit));
+      if (tick_cycles !== model.tick) fail($sformatf("tick_cycles_o %0d, expected %0d", tick_cycles, model.tick));
+      if (frag_timeout !== model.frag_timeout)
+        fail($sformatf("frag_timeout_o %0d, expected %0d", frag_timeout, model.frag_timeout));
+      if (irq_mod_count !== model.mod_count)
+        fail($sformatf("irq_mod_count_o %0d, expected %0d", irq_mod_count, model.mod_count));
+      if (irq_mod_time !== model.mod_time)
+        fail($sformatf("irq_mod_time_o %0d, expected %0d", irq_mod_time, model.mod_time));
+      if (ts_div !== model.ts_div) fail($sformatf("ts_div_o %0d, expected %0d", ts_div, model.ts_div));
+
+      // Completed transfer
+      next = model;
+      done = psel && penable && pready === 1'b1;
+      if (done) begin
+        kind = decode(paddr);
+        allowed = !pwrite || (pstrb == 4'hF && kind inside {ACC_RW, ACC_RW_FROZEN, ACC_W1C});
+        if (kind == ACC_ABSENT) begin
+          absent_hits++;
+          if (absent_hits <= 3)
+            $display("NOTE: 0x%04h (%s) answered pslverr %b, prdata 0x%08h", paddr, pwrite ? "write" : "read",
+                     pslverr, prdata);
+        end else begin
+          if (pslverr !== (kind == ACC_UNMAPPED || !allowed))
+            fail($sformatf("%s 0x%04h strb %h: pslverr %b, expected %b", pwrite ? "write" : "read", paddr, pstrb,
+                           pslverr, kind == ACC_UNMAPPED || !allowed));
+        end
+        if (!pwrite && kind inside {ACC_RO, ACC_RW, ACC_RW_FROZEN, ACC_W1C}) begin
+          lag0 = read_value(model, paddr);
+          lag1 = read_value(model_prev, paddr);
+          hits = {prdata === lag1, prdata === lag0};
+          if ((hits & read_lags) == '0) begin
+            fail($sformatf("read 0x%04h got 0x%08h, expected 0x%08h (state of the previous cycle 0x%08h)", paddr,
+                           prdata, read_lags[0] ? lag0 : lag1, lag1));
+          end else if (lag0 != lag1) begin
+            read_lags &= hits;
+          end
+          reads_checked++;
+        end
+        if (pwrite && kind != ACC_UNMAPPED && kind != ACC_ABSENT && allowed) begin
+          writes_checked++;
+          unique case ({paddr[15:2], 2'b00})
+            AddrCtrl: next.enable = pwdata[0];
+            AddrAdmit: next.admit = pwdata[2:0];
+            AddrFragTimeout: next.frag_timeout = pwdata[15:0];
+            AddrModCount: next.mod_count = pwdata[15:0];
+            AddrModTime: next.mod_time = pwdata[15:0];
+            AddrIrqMask: next.mask = pwdata[IrqSources-1:0];
+            AddrIrqStatus: next.irq = model.irq & ~pwdata[IrqSources-1:0];
+            AddrErrCause: next.err = model.err & ~pwdata[ErrCauses-1:0];
+            default: ;
+          endcase
+          if (!model.enable) begin
+            unique case ({paddr[15:2], 2'b00})
+              AddrPool0: next.pool[0] = pwdata[PoolBits-1:0];
+              AddrPool0 + 16'h4: next.pool[1] = pwdata[PoolBits-1:0];
+              AddrPool0 + 16'h8: next.pool[2] = pwdata[PoolBits-1:0];
+              AddrTick: next.tick = pwdata[15:0];
+              AddrTsDiv: next.ts_div = pwdata[15:0];
+              default: ;
+            endcase
+          end
+        end
+      end
+
+      // Events win over a clear in the same cycle
+      next.irq |= irq_event;
+      next.err |= err_event;
+      for (int index = 0; index < GlobalCounters; index++) begin
+        next.counters[index] = model.counters[index] + 32'(counter_inc[index]);
+      end
+      next.status = {cmd_idle, cfg_error, init_done};
+      next.quar_count = quar_count;
+
+      model_prev = model;
+      model = next;
+    end
+  end
+
+  // Nothing is accepted and no interrupt is raised while reset is asserted
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (pready !== 1'b0) fail("pready_o high during reset");
+      if (irq !== 1'b0) fail("irq_o high during reset");
+    end
+  end
+
+  // APB MANAGER
+  // Inputs change 1 ns after a rising edge and outputs are read on the edge,
+  // before the edge's updates land.
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                     output logic [31:0] rdata, output logic slverr, output int waits);
+    #1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'h0;
+    pstrb = write ? strb : 4'h0;
+    pprot = 3'($urandom);
+    @(posedge clk);
+    #1 penable = 1'b1;
+    waits = 0;
+    forever begin
+      @(posedge clk);
+      if (pready === 1'b1) break;
+      waits++;
+    end
+    rdata = prdata;
+    slverr = pslverr;
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] rdata);
+    logic slverr;
+    int waits;
+    apb(1'b0, addr, 32'h0, 4'h0, rdata, slverr, waits);
+  endtask
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    logic slverr;
+    int waits;
+    apb(1'b1, addr, data, strb, rdata, slverr, waits);
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic read_map();
+    logic [31:0] data;
+    for (int unsigned offset = 0; offset <= 16'h3C; offset += 4) apb_read(16'(offset), data);
+    for (int unsigned index = 0; index < 32; index++) apb_read(AddrCounters + 16'(4 * index), data);
+    apb_read(AddrQuarCount, data);
+  endtask
+
+  // EVENT DRIVER
+  // Event rates are in 1/256 per cycle, and a zero rate stops the source
+  int unsigned irq_rate = 0;
+  int unsigned err_rate = 0;
+  int unsigned inc_rate = 0;
+  bit driver_on = 1'b1;
+
+  always @(posedge clk) begin
+    if (driver_on) begin
+      logic [IrqSources-1:0] irq_next;
+      logic [ErrCauses-1:0] err_next;
+      #1;
+      for (int bit_index = 0; bit_index < IrqSources; bit_index++)
+        irq_next[bit_index] = rst_n && ($urandom_range(255) < irq_rate);
+      for (int bit_index = 0; bit_index < ErrCauses; bit_index++)
+        err_next[bit_index] = rst_n && ($urandom_range(255) < err_rate);
+      irq_event = irq_next;
+      err_event = err_next;
+      for (int index = 0; index < GlobalCounters; index++) begin
+        counter_inc[index] = (rst_n && $urandom_range(255) < inc_rate) ? 3'($urandom_range(7, 1)) : 3'd0;
+      end
+    end
+  end
+
+  // RESET
+  // rst_ni is asserted and released between clock edges, as an asynchronous reset would be.
+  int unsigned ready_edge;
+
+  task automatic reset_block(int unsigned cycles);
+    step();
+    #3 rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    idle(cycles);
+    #3 rst_n = 1'b1;
+  endtask
+
+  // Edge count after the release until pready_o is seen high
+  task automatic measure_ready();
+    ready_edge = 0;
+    do begin
+      @(posedge clk);
+      ready_edge++;
+    end while (pready !== 1'b1 && ready_edge < 10);
+  endtask
+
+  // TESTS
+  task automatic test_reset();
+    logic [31:0] data;
+    logic slverr;
+    int waits;
+    int unsigned first_ready;
+
+    // Release timing with an idle bus
+    reset_block(4);
+    measure_ready();
+    first_ready = ready_edge;
+    $display("INFO: pready_o first high in the cycle that ends at edge %0d after rst_ni rises", first_ready);
+    read_map();
+
+    // Setup phase in the first cycle after the release
+    reset_block(3);
+    step();
+    apb(1'b0, AddrId, 32'h0, 4'h0, data, slverr, waits);
+    $display("INFO: read with setup in the first cycle after reset took %0d wait states", waits);
+    if (data !== IdValue) fail($sformatf("first read after reset 0x%08h", data));
+    reset_block(3);
+    step();
+    apb(1'b1, AddrFragTimeout, 32'h0000_1234, 4'hF, data, slverr, waits);
+    apb_read(AddrFragTimeout, data);
+
+    // Access started while rst_ni is still low must wait
+    step();
+    #3 rst_n = 1'b0;
+    step();
+    fork
+      apb(1'b0, AddrTick, 32'h0, 4'h0, data, slverr, waits);
+      begin
+        idle(3);
+        #3 rst_n = 1'b1;
+      end
+    join
+    $display("INFO: read started during reset took %0d wait states", waits);
+    if (waits < 2) fail($sformatf("read started during reset completed after %0d wait states", waits));
+    if (data !== 32'd533) fail($sformatf("TICK_CYCLES read across reset 0x%08h", data));
+  endtask
+
+  task automatic test_status();
+    logic [31:0] data;
+    for (int value = 0; value < 8; value++) begin
+      {cmd_idle, cfg_error, init_done} = 3'(value);
+      quar_count = ConnBits'(value * 517);
+      idle(3);
+      apb_read(AddrStatus, data);
+      apb_read(AddrQuarCount, data);
+    end
+    {cmd_idle, cfg_error, init_done} = 3'b100;
+    quar_count = '0;
+    idle(3);
+  endtask
+
+  // RW registers, reserved bits, ignored address bits
+  task automatic test_rw();
+    logic [31:0] data;
+    logic [15:0] rw_regs[] = '{
+        AddrCtrl, AddrPool0, AddrPool0 + 16'h4, AddrPool0 + 16'h8, AddrAdmit, AddrTick, AddrFragTimeout,
+        AddrModCount, AddrModTime, AddrIrqMask, AddrTsDiv
+    };
+    foreach (rw_regs[index]) begin
+      if (rw_regs[index] == AddrCtrl) continue;
+      apb_write(rw_regs[index], 32'hFFFF_FFFF);
+      apb_read(rw_regs[index], data);
+      apb_write(rw_regs[index], $urandom & 32'h0000_0FFF);
+      apb_read(rw_regs[index], data);
+      apb_write(rw_regs[index] | 16'($urandom_range(3)), $urandom & 32'h0000_00FF);
+      apb_read(rw_regs[index] | 16'($urandom_range(3)), data);
+    end
+    apb_write(AddrIrqMask, 32'h0);
+  endtask
+
+  // Read-only, partial strobes, unmapped, and map entries this block leaves to other units
+  task automatic test_access_rules();
+    logic [31:0] data;
+    logic [15:0] ro_regs[] = '{AddrId, AddrBuild, AddrStatus, AddrCounters, 16'h168, 16'h17C, AddrQuarCount,
+                                AddrQuarantine, 16'h11FC};
+    logic [15:0] unmapped[] = '{16'h054, 16'h05C, 16'h074, 16'h18C, 16'h200, 16'h0FFC, 16'h1200, 16'h3FFC,
+                                 16'hC000, 16'hFFFC};
+    logic [15:0] absent[] = '{16'h040, 16'h04C, 16'h050, 16'h180, 16'h184, 16'h4000, 16'h8000};
+    logic [15:0] strobed[] = '{AddrCtrl, AddrPool0, AddrAdmit, AddrFragTimeout, AddrIrqMask, AddrIrqStatus,
+                                AddrErrCause, AddrTsDiv};
+
+    foreach (ro_regs[index]) begin
+      apb_write(ro_regs[index], 32'hA5A5_A5A5);
+      apb_read(ro_regs[index], data);
+    end
+    foreach (unmapped[index]) begin
+      apb_write(unmapped[index], 32'h5A5A_5A5A);
+      apb_read(unmapped[index], data);
+    end
+    foreach (absent[index]) begin
+      apb_write(absent[index], 32'h0000_0010);
+      apb_read(absent[index], data);
+    end
+
+    // Partial writes are refused, including a set of ERR_CAUSE bits that would clear
+    err_event = 8'h0F;
+    step();
+    err_event = '0;
+    irq_event = 6'h1F;
+    step();
+    irq_event = '0;
+    foreach (strobed[index]) begin
+      for (int strb = 1; strb < 15; strb += 3) begin
+        apb_write(strobed[index], 32'hFFFF_FFFF, 4'(strb));
+        apb_read(strobed[index], data);
+      end
+    end
+    apb_write(AddrIrqStatus, 32'hFFFF_FFFF);
+    apb_write(AddrErrCause, 32'hFFFF_FFFF);
+    apb_read(AddrIrqStatus, data);
+  endtask
+
+  // Configuration before and after CTRL.ENABLE
+  task automatic test_enable();
+    logic [31:0] data;
+    logic [15:0] frozen[] = '{AddrPool0, AddrPool0 + 16'h4, AddrPool0 + 16'h8, AddrTick, AddrTsDiv};
+    foreach (frozen[index]) apb_write(frozen[index], 32'(100 + index));
+    apb_write(AddrCtrl, 32'h1);
+    foreach (frozen[index]) begin
+      apb_write(frozen[index], 32'(900 + index));
+      apb_read(frozen[index], data);
+    end
+    apb_write(AddrAdmit, 32'h5);
+    apb_write(AddrFragTimeout, 32'd777);
+    apb_read(AddrAdmit, data);
+    apb_read(AddrCtrl, data);
+  endtask
+
+  // Every source with the mask off and on
+  task automatic test_interrupts();
+    logic [31:0] data;
+    for (int source = 0; source < IrqSources; source++) begin
+      apb_write(AddrIrqMask, 32'h0);
+      irq_event = 6'(1 << source);
+      step();
+      irq_event = '0;
+      idle(2);
+      apb_read(AddrIrqStatus, data);
+      if (data[source] !== 1'b1) fail($sformatf("irq_event_i[%0d] did not set IRQ_STATUS", source));
+      if (irq !== 1'b0) fail($sformatf("irq_o high with source %0d masked", source));
+      apb_write(AddrIrqMask, 32'(1 << source));
+      idle(2);
+      if (irq !== 1'b1) fail($sformatf("irq_o low with source %0d unmasked", source));
+      apb_write(AddrIrqMask, 32'h3F & ~32'(1 << source));
+      idle(2);
+      apb_write(AddrIrqMask, 32'(1 << source));
+      apb_write(AddrIrqStatus, 32'(1 << source));
+      idle(2);
+      if (irq !== 1'b0) fail($sformatf("irq_o high after clearing source %0d", source));
+      apb_read(AddrIrqStatus, data);
+    end
+
+    // ERROR follows ERR_CAUSE
+    apb_write(AddrIrqMask, 32'(1 << IrqError));
+    for (int cause = 0; cause < ErrCauses; cause++) begin
+      err_event = 8'(1 << cause);
+      step();
+      err_event = '0;
+      idle(2);
+      apb_read(AddrErrCause, data);
+      apb_read(AddrIrqStatus, data);
+      if (data[IrqError] !== 1'b1) fail($sformatf("ERROR not set by cause %0d", cause));
+      apb_write(AddrIrqStatus, 32'(1 << IrqError));
+      apb_read(AddrIrqStatus, data);
+      if (data[IrqError] !== 1'b1) fail($sformatf("ERROR cleared through IRQ_STATUS with cause %0d set", cause));
+      if (irq !== 1'b1) fail($sformatf("irq_o low with cause %0d set", cause));
+      apb_write(AddrErrCause, 32'(1 << cause));
+      idle(2);
+      apb_read(AddrIrqStatus, data);
+      if (data[IrqError] !== 1'b0) fail($sformatf("ERROR still set after clearing cause %0d", cause));
+      if (irq !== 1'b0) fail($sformatf("irq_o high after clearing cause %0d", cause));
+    end
+    apb_write(AddrIrqMask, 32'h0);
+  endtask
+
+  // A W1C write with an event on the same bit one cycle before, during and
+  // one cycle after its access phase
+  task automatic clear_with_event(logic [15:0] addr, int unsigned bit_index, int offset);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = addr;
+    pwdata = 32'(1 << bit_index);
+    pstrb = 4'hF;
+    if (offset == -1) begin
+      if (addr == AddrIrqStatus) irq_event = 6'(1 << bit_index);
+      else err_event = 8'(1 << bit_index);
+    end
+    step();
+    irq_event = '0;
+    err_event = '0;
+    penable = 1'b1;
+    if (offset == 0) begin
+      if (addr == AddrIrqStatus) irq_event = 6'(1 << bit_index);
+      else err_event = 8'(1 << bit_index);
+    end
+    @(posedge clk);
+    if (pready !== 1'b1) fail("W1C write saw a wait state");
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    irq_event = '0;
+    err_event = '0;
+    if (offset == 1) begin
+      if (addr == AddrIrqStatus) irq_event = 6'(1 << bit_index);
+      else err_event = 8'(1 << bit_index);
+    end
+    step();
+    irq_event = '0;
+    err_event = '0;
+  endtask
+
+  task automatic test_clear_race();
+    logic [31:0] data;
+    for (int source = 0; source < IrqSources - 1; source++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        irq_event = 6'(1 << source);
+        step();
+        irq_event = '0;
+        clear_with_event(AddrIrqStatus, source, offset);
+        apb_read(AddrIrqStatus, data);
+        if (data[source] !== (offset >= 0)) fail($sformatf("IRQ_STATUS[%0d] %b after clear with event at %0d",
+                                                            source, data[source], offset));
+        apb_write(AddrIrqStatus, 32'h3F);
+      end
+    end
+    for (int cause = 0; cause < ErrCauses; cause++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        err_event = 8'(1 << cause);
+        step();
+        err_event = '0;
+        clear_with_event(AddrErrCause, cause, offset);
+        apb_read(AddrErrCause, data);
+        if (data[cause] !== (offset >= 0)) fail($sformatf("ERR_CAUSE[%0d] %b after clear with event at %0d",
+                                                           cause, data[cause], offset));
+        apb_write(AddrErrCause, 32'hFF);
+      end
+    end
+    apb_write(AddrIrqStatus, 32'h3F);
+  endtask
+
+  // ERROR drops when ERR_CAUSE is cleared, without a write to IRQ_STATUS
+  task automatic test_error_release();
+    logic [31:0] data;
+    apb_write(AddrIrqMask, 32'(1 << IrqError));
+    for (int cause = 0; cause < ErrCauses; cause++) begin
+      err_event = 8'(1 << cause);
+      step();
+      err_event = '0;
+      idle(2);
+      apb_write(AddrErrCause, 32'hFF);
+      idle(2);
+      apb_read(AddrErrCause, data);
+      apb_read(AddrIrqStatus, data);
+      if (data[IrqError] !== 1'b0) fail($sformatf("ERROR still set after ERR_CAUSE cleared (cause %0d)", cause));
+      if (irq !== 1'b0) fail($sformatf("irq_o high after ERR_CAUSE cleared (cause %0d)", cause));
+      apb_write(AddrIrqStatus, 32'h3F);
+    end
+    apb_write(AddrIrqMask, 32'h0);
+  endtask
+
+  // Increments in the setup and access cycles of a read tell the read timing apart
+  task automatic test_counters();
+    logic [31:0] data;
+    for (int index = 0; index < GlobalCounters; index++) begin
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = AddrCounters + 16'(4 * index);
+      pstrb = 4'h0;
+      counter_inc[index] = 3'($urandom_range(7, 1));
+      step();
+      penable = 1'b1;
+      counter_inc[index] = 3'($urandom_range(7, 1));
+      step();
+      psel = 1'b0;
+      penable = 1'b0;
+      counter_inc[index] = 3'd0;
+      step();
+    end
+    driver_on = 1'b1;
+    inc_rate = 200;
+    repeat (400) begin
+      apb_read(AddrCounters + 16'(4 * $urandom_range(GlobalCounters - 1)), data);
+      if ($urandom_range(3) == 0) idle($urandom_range(3));
+    end
+    inc_rate = 0;
+    idle(2);
+    for (int index = 0; index < GlobalCounters; index++) apb_read(AddrCounters + 16'(4 * index), data);
+    driver_on = 1'b0;
+  endtask
+
+  task automatic test_quarantine();
+    logic [31:0] data;
+    for (int pass = 0; pass < 3; pass++) begin
+      foreach (bitmap[word]) bitmap[word] = pass == 0 ? 32'(1 << (word % 32)) : $urandom;
+      for (int word = 0; word < QuarWords; word++) apb_read(AddrQuarantine + 16'(4 * word), data);
+      repeat (64) apb_read(AddrQuarantine + 16'(4 * $urandom_range(QuarWords - 1)), data);
+    end
+  endtask
+
+  // Mixed random traffic, with all event sources running
+  task automatic random_traffic(int unsigned transfers);
+    logic [31:0] data;
+    logic [15:0] addr;
+    for (int unsigned count = 0; count < transfers; count++) begin
+      unique case ($urandom_range(9))
+        0, 1: apb_read(16'($urandom_range(15) * 4), data);
+        2: apb_read(AddrCounters + 16'(4 * $urandom_range(31)), data);
+        3: apb_read(AddrQuarantine + 16'(4 * $urandom_range(QuarWords - 1)), data);
+        4: apb_write(AddrIrqStatus, $urandom);
+        5: apb_write(AddrErrCause, $urandom);
+        6: begin
+          addr = 16'($urandom_range(15) * 4);
+          data = $urandom & 32'h3F;
+
+          // Clearing CTRL.ENABLE has no defined outcome, so it is never written as zero
+          if (addr == AddrCtrl) data[0] = 1'b1;
+          apb_write(addr, data, $urandom_range(3) == 0 ? 4'($urandom) : 4'hF);
+        end
+        7: apb_write(AddrIrqMask, $urandom);
+        8: apb_read(16'($urandom) & 16'h3FFC, data);
+        default: idle($urandom_range(3));
+      endcase
+    end
+  endtask
+
+  task automatic test_random(int unsigned transfers);
+    driver_on = 1'b1;
+    irq_rate = 4;
+    err_rate = 2;
+    inc_rate = 64;
+    random_traffic(transfers);
+    irq_rate = 0;
+    err_rate = 0;
+    inc_rate = 0;
+    idle(2);
+    read_map();
+  endtask
+
+  task automatic test_reset_in_traffic();
+    logic [31:0] data;
+    logic slverr;
+    int waits;
+    for (int trial = 0; trial < 8; trial++) begin
+      driver_on = 1'b1;
+      irq_rate = 8;
+      err_rate = 4;
+      inc_rate = 128;
+      apb_write(AddrIrqMask, 32'h3F);
+      fork
+        random_traffic(200);
+        begin
+          idle($urandom_range(20, 150));
+          #3 rst_n = 1'b0;
+        end
+      join_any
+      disable fork;
+      psel = 1'b0;
+      penable = 1'b0;
+      idle($urandom_range(1, 4));
+      #3 rst_n = 1'b1;
+      step();
+      apb(trial[0], trial[1] ? AddrIrqMask : AddrCounters, 32'h3F, 4'hF, data, slverr, waits);
+      irq_rate = 0;
+      err_rate = 0;
+      inc_rate = 0;
+      idle(2);
+      read_map();
+    end
+    driver_on = 1'b0;
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pprot = '0;
+    pwdata = '0;
+    pstrb = '0;
+    init_done = 1'b0;
+    cfg_error = 1'b0;
+    cmd_idle = 1'b1;
+    quar_count = '0;
+    irq_event = '0;
+    err_event = '0;
+    foreach (counter_inc[index]) counter_inc[index] = '0;
+    foreach (bitmap[word]) bitmap[word] = $urandom;
+    driver_on = 1'b0;
+    idle(3);
+
+    test_reset();
+    test_status();
+    test_rw();
+    test_access_rules();
+    test_interrupts();
+    test_clear_race();
+    $display("INFO: irq_o lag candidates after the directed interrupt tests %b", irq_lags);
+    test_error_release();
+    test_counters();
+    test_quarantine();
+    test_enable();
+    test_random(3000);
+    test_reset_in_traffic();
+
+    $display("INFO: %0d reads and %0d writes checked, %0d accesses to registers of other units", reads_checked,
+             writes_checked, absent_hits);
+    $display("INFO: irq_o lag candidates %b (bit n is a lag of n cycles)", irq_lags);
+    $display("INFO: read data lag candidates %b (bit 0 this cycle, bit 1 the cycle before)", read_lags);
+    if (irq_lags != 3'b001 && irq_lags != 3'b010 && irq_lags != 3'b100)
+      fail($sformatf("irq_o lag not settled to one value (%b)", irq_lags));
+    if (read_lags == '0) fail("read data fits neither timing");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d mismatches", errors);
+    $finish;
+  end
+
+endmodule

@@ -17,27 +17,7 @@ module flt_csum_acc #(
   localparam int unsigned SumBits = 16 + $clog2(Words);
   localparam int unsigned AccBits = 32;
 
-  // CARRY-SAVE TREE SHAPE
-  // Every level turns each group of three rows into two and passes the rest through.
-  function automatic int unsigned rows_at(int unsigned level);
-    int unsigned rows;
-    rows = Words;
-    for (int unsigned i = 0; i < level; i++) begin
-      rows = 2 * (rows / 3) + rows % 3;
-    end
-    return rows;
-  endfunction
-
-  function automatic int unsigned tree_levels();
-    int unsigned levels;
-    levels = 0;
-    for (int unsigned rows = Words; rows > 2; rows = 2 * (rows / 3) + rows % 3) begin
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned Levels = tree_levels();
+  localparam int unsigned Levels = flt_pkg::csa_levels(Words);
 
   // STAGE 1: WORDS TO TWO VECTORS
   logic [SumBits-1:0] beat_sum;
@@ -64,15 +44,15 @@ module flt_csum_acc #(
     end
     for (int unsigned level = 0; level < Levels; level++) begin
       next_rows = rows;
-      for (int unsigned g = 0; g < rows_at(level) / 3; g++) begin
+      for (int unsigned g = 0; g < flt_pkg::csa_rows_at(Words, level) / 3; g++) begin
         a = rows[3*g];
         b = rows[3*g+1];
         c = rows[3*g+2];
         next_rows[2*g] = a ^ b ^ c;
         next_rows[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
       end
-      for (int unsigned r = 0; r < rows_at(level) % 3; r++) begin
-        next_rows[2*(rows_at(level)/3)+r] = rows[3*(rows_at(level)/3)+r];
+      for (int unsigned r = 0; r < flt_pkg::csa_rows_at(Words, level) % 3; r++) begin
+        next_rows[2*(flt_pkg::csa_rows_at(Words, level)/3)+r] = rows[3*(flt_pkg::csa_rows_at(Words, level)/3)+r];
       end
       rows = next_rows;
     end

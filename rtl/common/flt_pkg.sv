@@ -571,6 +571,26 @@ package flt_pkg;
   localparam int unsigned ErrCauses = 8;   // STATE_ECC to CMD_AXI
   localparam int unsigned IrqError = 5;
 
+  // CARRY-SAVE TREES
+  // Each level turns every group of three rows into two and passes the rest through.
+  function automatic int unsigned csa_rows_at(int unsigned inputs, int unsigned level);
+    int unsigned rows;
+    rows = inputs;
+    for (int unsigned i = 0; i < level; i++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned csa_levels(int unsigned inputs);
+    int unsigned levels;
+    levels = 0;
+    for (int unsigned rows = inputs; rows > 2; rows = 2 * (rows / 3) + rows % 3) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
   // SECDED
   localparam int unsigned EccDataBits = 64;
   localparam int unsigned EccCodeBits = 72;

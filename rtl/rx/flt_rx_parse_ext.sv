@@ -28,26 +28,7 @@ module flt_rx_parse_ext
   localparam int unsigned Words = BeatBytes / 2;
   localparam int unsigned Rows = Words + 2;  // the words and the carry-save total
 
-  // Every level of the tree turns each group of three rows into two.
-  function automatic int unsigned rows_at(int unsigned level);
-    int unsigned rows;
-    rows = Rows;
-    for (int unsigned i = 0; i < level; i++) begin
-      rows = 2 * (rows / 3) + rows % 3;
-    end
-    return rows;
-  endfunction
-
-  function automatic int unsigned tree_levels();
-    int unsigned levels;
-    levels = 0;
-    for (int unsigned rows = Rows; rows > 2; rows = 2 * (rows / 3) + rows % 3) begin
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned Levels = tree_levels();
+  localparam int unsigned Levels = flt_pkg::csa_levels(Rows);
 
   typedef logic signed [7:0] block_t;
 
@@ -291,13 +272,13 @@ module flt_rx_parse_ext
     rows[Words+1] = word_first_q ? '0 : acc_carry_q;
     for (int unsigned level = 0; level < Levels; level++) begin
       next_rows = rows;
-      groups = rows_at(level) / 3;
+      groups = flt_pkg::csa_rows_at(Rows, level) / 3;
       for (int unsigned g = 0; g < groups; g++) begin
         next_rows[2*g] = rows[3*g] ^ rows[3*g+1] ^ rows[3*g+2];
         next_rows[2*g+1] = ((rows[3*g] & rows[3*g+1]) | (rows[3*g] & rows[3*g+2]) |
                             (rows[3*g+1] & rows[3*g+2])) << 1;
       end
-      for (int unsigned r = 0; r < rows_at(level) % 3; r++) begin
+      for (int unsigned r = 0; r < flt_pkg::csa_rows_at(Rows, level) % 3; r++) begin
         next_rows[2*groups+r] = rows[3*groups+r];
       end
       rows = next_rows;

@@ -72,6 +72,9 @@ synthesis or layout run is part of the project yet, so no timing figure is claim
 
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
+| receive front end at 100 Gb/s, 64 to 9,018-byte IP frames, 100G build | 20,000 frames, no drop (FIFO, buffer, overrun counters 0) | no drop over 20,000 frames | `make test-toe` |
+| receive front end at 4 x 25 Gb/s, 64 to 9,018-byte IP frames | 20,000 frames, no drop | no drop over 20,000 frames | `make test-toe` |
+| receive front end at 100 Gb/s, 64/65-byte frames, both builds | 10,000 frames, no drop | no drop | `make test-toe` |
 | receive port, 64/65-byte frames back to back, 100G | 2,004 frames, no drop | no drop at line rate | `make test-rx_port` |
 | receive ports, 4 x 25G at line rate | 4,816 frames, no drop | no drop at line rate | `make test-rx_port` |
 | parser throughput, 64/65-byte frames back to back | 1,400 beats in 1,400 cycles | one beat a cycle | `make test-rx_parse` |
@@ -87,7 +90,8 @@ synthesis or layout run is part of the project yet, so no timing figure is claim
 | receive message model | 3,184,521 states, no error or deadlock | passes | `make model` |
 | connection pipeline model | 4,382,720 states, no error | passes | `make model` |
 
-The end-to-end targets are not measured yet, because placement, the command queue and transmit are not
+The front-end rows run with no connection installed, so every frame ends in a counter rather than in a host
+ring. The end-to-end targets are not measured yet, because placement, the command queue and transmit are not
 built: 100 Gb/s receive into host rings on 1 and 4,096 connections, 64 cycles from last beat to completion
 write, 100 Gb/s TSO transmit, and the c = 1 buffer shares.
 

@@ -379,8 +379,9 @@ Commands act on the connection number alone and ignore the generation.
      - neither installed nor quarantined, and the word reads clean
      - state cleared, generation plus one, quarantine bit cleared
 
-The response carries the opcode, the connection, the status, the generation
-after the command, the quarantine flag and the state (as read for a
+The response carries the opcode, the connection, the status, and the
+generation and quarantine flag as they stand after the command (an abort of a
+quarantined connection reports the flag clear), and the state (as read for a
 retrieve, as written otherwise).
 
 Double-bit errors and quarantine

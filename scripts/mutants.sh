@@ -87,10 +87,15 @@ run_one() {
   rm -rf "$work"
   mkdir -p "$work"
   cp -r "$root/rtl" "$root/dv" "$root/scripts" "$work/"
+  # A line that moved is found again as the nearest line holding exactly the drawn text
   current=$(sed -n "${line}p" "$work/$file")
   if [ "$current" != "$old" ]; then
-    echo "MUTANT $id ERROR: $file:$line no longer holds the drawn text"
-    return
+    line=$(grep -nxF -- "$old" "$work/$file" | cut -d: -f1 \
+      | awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; pick = $1 } } END { print pick }')
+    if [ -z "$line" ]; then
+      echo "MUTANT $id ERROR: $file no longer holds the drawn text"
+      return
+    fi
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 - "$work/$file" <<'PY'
 import os, sys

@@ -414,4 +414,387 @@ package flt_ref_pkg;
     if (!care.sum) verdict.l4_sum = '0;
   endfunction
 
+  // CONNECTION PIPELINE
+  // Outputs of one connection event. The care bits mark what is compared.
+  typedef struct {
+    bit                  dec_valid;
+    conn_decision_t      dec;
+    bit                  dec_detail;   // sequence range, payload and buffer fields
+    bit                  buf_valid;
+    conn_buf_t           buffer;
+    bit                  ack_valid;
+    ack_req_t            ack;
+    bit                  exc_valid;
+    conn_exception_t     exc;
+    bit                  exc_detail;   // record beyond reason, connection and frame bit
+    bit                  rsp_valid;
+    conn_cmd_rsp_t       rsp;
+    bit                  rsp_state;
+    bit                  stale;
+    bit                  quar_drop;
+    bit                  exc_drop;
+    bit                  corrected;
+    bit                  error;
+  } conn_expect_t;
+
+  localparam int unsigned TcpWordPsh = 16 + TcpPsh;
+
+  function automatic bit seq_before(seq_t left, seq_t right);
+    return $signed(left - right) < 0;
+  endfunction
+
+  function automatic bit seq_after(seq_t left, seq_t right);
+    return $signed(left - right) > 0;
+  endfunction
+
+  function automatic logic [31:0] predicted_word(logic ts_on, logic [31:0] snd_wnd,
+                                                 logic [3:0] snd_wscale);
+    logic [31:0] word;
+    word = '0;
+    word[31:28] = ts_on ? 4'd8 : 4'd5;
+    word[16+TcpAck] = 1'b1;
+    word[15:0] = 16'(snd_wnd >> snd_wscale);
+    return word;
+  endfunction
+
+  function automatic logic [15:0] advertised_window(seq_t rcv_limit, seq_t ack, logic [3:0] scale);
+    logic [31:0] room;
+    room = rcv_limit - ack;
+    if ($signed(room) < 0) return '0;
+    room = room >> scale;
+    return room > 32'hFFFF ? 16'hFFFF : room[15:0];
+  endfunction
+
+  class conn_model;
+    conn_state_t state[];
+    bit quarantined[];
+    int unsigned flips[][ConnStateLanes];  // bits flipped per lane since the last write
+    int unsigned credits;
+
+    function new(int unsigned count);
+      state = new[count];
+      quarantined = new[count];
+      flips = new[count];
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (state[c]) begin
+        state[c] = '0;
+        quarantined[c] = 1'b0;
+        foreach (flips[c][l]) flips[c][l] = 0;
+      end
+      credits = 0;
+    endfunction
+
+    function void give_credit();
+      credits++;
+    endfunction
+
+    function void flip(int unsigned id, int unsigned lane);
+      flips[id][lane]++;
+    endfunction
+
+    function int unsigned quarantine_count();
+      int unsigned total = 0;
+      foreach (quarantined[c]) total += quarantined[c];
+      return total;
+    endfunction
+
+    function logic [31:0] quarantine_word(int unsigned index);
+      logic [31:0] word;
+      for (int b = 0; b < 32; b++) word[b] = quarantined[index*32+b];
+      return word;
+    endfunction
+
+    // RAM read of the event's own word
+    protected function void read_flags(int unsigned id, output bit uncorrectable, output bit correctable);
+      uncorrectable = 1'b0;
+      correctable = 1'b0;
+      foreach (flips[id][l]) begin
+        if (flips[id][l] >= 2) uncorrectable = 1'b1;
+        else if (flips[id][l] == 1) correctable = 1'b1;
+      end
+    endfunction
+
+    protected function void write_back(int unsigned id, conn_state_t value);
+      state[id] = value;
+      foreach (flips[id][l]) flips[id][l] = 0;
+    endfunction
+
+    // Quarantine and generation checks shared by commits and other events
+    protected function bit screen(conn_ref_t conn, inout conn_expect_t e, input bit uncorrectable);
+      int unsigned id = conn.id;
+      if (quarantined[id] || uncorrectable) begin
+        e.dec.outcome = DEC_QUARANTINE;
+        e.quar_drop = 1'b1;
+        if (!quarantined[id]) begin
+          quarantined[id] = 1'b1;
+          e.error = 1'b1;
+          if (credits > 0) begin
+            credits--;
+            e.exc_valid = 1'b1;
+            e.exc.reason = EXC_QUARANTINE;
+            e.exc.conn = conn;
+          end
+        end
+        return 1'b0;
+      end
+      if (!state[id].flags.installed || conn.gen != state[id].gen) begin
+        e.dec.outcome = DEC_STALE;
+        e.dec.rcv_nxt = state[id].rcv_nxt;
+        e.dec.snd_una = state[id].snd_una;
+        e.stale = 1'b1;
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function conn_expect_t commit(commit_event_t ev, logic [31:0] tick);
+      conn_expect_t e;
+      conn_state_t s, n;
+      tcp_info_t tcp;
+      int unsigned id;
+      bit uncorrectable, correctable, verdict_bad, predicted, immediate, full_size;
+      seq_t end_seq;
+
+      e = '{default: '0};
+      id = ev.conn.id;
+      tcp = ev.hdr.tcp;
+      s = state[id];
+      end_seq = tcp.seq + 32'(ev.hdr.payload_len);
+      read_flags(id, uncorrectable, correctable);
+      e.corrected = correctable;
+
+      e.dec_valid = 1'b1;
+      e.dec_detail = 1'b1;
+      e.dec.kind = EV_COMMIT;
+      e.dec.conn = ev.conn;
+      e.dec.seq = tcp.seq;
+      e.dec.end_seq = end_seq;
+      e.dec.payload_offset = ev.hdr.payload_offset;
+      e.dec.payload_len = ev.hdr.payload_len;
+      e.dec.buffer = ev.buffer;
+      e.buf_valid = !ev.buffer.dropped;
+      e.buffer.buffer = ev.buffer.buffer;
+
+      if (!screen(ev.conn, e, uncorrectable)) begin
+        if (e.dec.outcome == DEC_STALE) write_back(id, s);
+        return e;
+      end
+
+      // Checks in priority order
+      n = s;
+      verdict_bad = !ev.verdict.fcs_ok || !ev.verdict.ip_csum_ok || !ev.verdict.l4_csum_ok ||
+          !ev.verdict.len_ok || ev.verdict.truncated || ev.verdict.mac_error || ev.buffer.dropped;
+      predicted = (tcp.word4 & ~(32'd1 << TcpWordPsh)) == s.expected_word && tcp.seq == s.rcv_nxt;
+      if (verdict_bad) begin
+        e.dec.outcome = DEC_REJECT;
+      end else if (s.flags.fin_seen || s.flags.rst_seen || s.flags.paused) begin
+        e.dec.outcome = DEC_STOPPED;
+      end else if (s.flags.ts_on && !tcp.flags[TcpRst] &&
+                   (!tcp.ts_valid || seq_before(tcp.ts_val, s.ts_recent))) begin
+        e.dec.outcome = DEC_PAWS;
+        if (tcp.ts_valid) begin
+          n.flags.ack_owed = 1'b0;
+          n.last_ack = s.rcv_nxt;
+          e.ack_valid = 1'b1;
+          e.ack.immediate = 1'b1;
+        end
+      end else if (predicted && ev.hdr.payload_len != 0 && tcp.ack == s.snd_una &&
+                   !seq_after(end_seq, s.rcv_limit)) begin
+        e.dec.outcome = DEC_COMPLETE;
+        n.rcv_nxt = end_seq;
+        n.snd_wnd = 32'(tcp.window) << s.snd_wscale;
+        if (s.flags.ts_on && !seq_after(tcp.seq, s.last_ack)) n.ts_recent = tcp.ts_val;
+        full_size = ev.hdr.payload_len >= s.mss;
+        immediate = tcp.flags[TcpPsh] || (full_size && s.flags.ack_owed);
+        if (immediate) begin
+          n.flags.ack_owed = 1'b0;
+          n.last_ack = end_seq;
+        end else if (full_size) begin
+          n.flags.ack_owed = 1'b1;
+        end
+        e.ack_valid = 1'b1;
+        e.ack.immediate = immediate;
+      end else if (predicted && ev.hdr.payload_len == 0 && seq_after(tcp.ack, s.snd_una) &&
+                   !seq_after(tcp.ack, s.snd_nxt)) begin
+        e.dec.outcome = DEC_ACK;
+        n.snd_una = tcp.ack;
+        n.snd_wnd = 32'(tcp.window) << s.snd_wscale;
+        if (s.flags.ts_on && !seq_after(tcp.seq, s.last_ack)) n.ts_recent = tcp.ts_val;
+      end else if (credits > 0) begin
+        credits--;
+        e.dec.outcome = DEC_EXCEPTION;
+        e.exc_valid = 1'b1;
+        e.exc_detail = 1'b1;
+        if (tcp.flags[TcpRst] && tcp.seq == s.rcv_nxt) begin
+          e.exc.reason = EXC_RST;
+          n.flags.rst_seen = 1'b1;
+        end else if (tcp.flags[TcpSyn]) begin
+          e.exc.reason = EXC_SYN;
+        end else if (tcp.flags[TcpFin] && tcp.seq == s.rcv_nxt) begin
+          e.exc.reason = EXC_FIN;
+          n.flags.fin_seen = 1'b1;
+        end else if (tcp.flags[TcpUrg]) begin
+          e.exc.reason = EXC_URG;
+        end else begin
+          e.exc.reason = EXC_UNCLASSIFIED;
+        end
+        e.exc.conn = ev.conn;
+        e.exc.port = ev.hdr.port;
+        e.exc.has_frame = 1'b1;
+        e.exc.buffer = ev.buffer.buffer;
+        e.exc.frame_len = ev.verdict.frame_len;
+        e.exc.ip_csum_ok = ev.verdict.ip_csum_ok;
+        e.exc.l4_csum_ok = ev.verdict.l4_csum_ok;
+        e.exc.len_ok = ev.verdict.len_ok;
+        e.exc.state = s;
+      end else begin
+        e.dec.outcome = DEC_EXC_DROP;
+        e.exc_drop = 1'b1;
+      end
+
+      write_back(id, n);
+      e.dec.rcv_nxt = n.rcv_nxt;
+      e.dec.snd_una = n.snd_una;
+      e.buffer.keep = (e.dec.outcome == DEC_COMPLETE && ev.hdr.payload_len != 0) ||
+          e.dec.outcome == DEC_EXCEPTION;
+
+      // ACK request
+      if (e.ack_valid) begin
+        e.ack.conn = ev.conn;
+        e.ack.ack = n.rcv_nxt;
+        e.ack.window = advertised_window(n.rcv_limit, n.rcv_nxt, n.rcv_wscale);
+        e.ack.ts_valid = n.flags.ts_on;
+        e.ack.ts_val = tick + n.ts_offset;
+        e.ack.ts_ecr = n.ts_recent;
+        e.ack.seq = n.snd_nxt;
+      end
+      return e;
+    endfunction
+
+    function conn_expect_t other(conn_other_t ev);
+      conn_expect_t e;
+      conn_state_t n;
+      int unsigned id;
+      bit uncorrectable, correctable;
+
+      e = '{default: '0};
+      id = ev.conn.id;
+      read_flags(id, uncorrectable, correctable);
+      e.corrected = correctable;
+      e.dec_valid = 1'b1;
+      e.dec.kind = ev.kind;
+      e.dec.conn = ev.conn;
+      e.dec.seq = ev.seq;
+      if (!screen(ev.conn, e, uncorrectable)) begin
+        if (e.dec.outcome == DEC_STALE) write_back(id, state[id]);
+        return e;
+      end
+
+      n = state[id];
+      unique case (ev.kind)
+        EV_PLACE_FAIL: begin
+          n.rcv_nxt = ev.seq;
+          n.flags.paused = 1'b1;
+          n.flags.ack_owed = 1'b0;
+          e.dec.outcome = DEC_ROLLBACK;
+        end
+        EV_READ_FAIL: begin
+          n.rcv_nxt = ev.seq;
+          n.flags.ack_owed = 1'b0;
+          e.dec.outcome = DEC_ROLLBACK;
+        end
+        default: begin
+          n.rcv_limit = ev.seq + (32'd1 << n.rcv_ring_log2);
+          e.dec.outcome = DEC_CREDIT;
+        end
+      endcase
+      write_back(id, n);
+      e.dec.rcv_nxt = n.rcv_nxt;
+      e.dec.snd_una = n.snd_una;
+      return e;
+    endfunction
+
+    function conn_expect_t command(conn_cmd_t cmd);
+      conn_expect_t e;
+      conn_state_t s, n;
+      conn_block_t b;
+      int unsigned id;
+      bit uncorrectable, correctable, refused;
+
+      e = '{default: '0};
+      id = cmd.id;
+      b = cmd.block;
+      s = state[id];
+      n = s;
+      read_flags(id, uncorrectable, correctable);
+      e.corrected = correctable;
+      unique case (cmd.op)
+        CMD_INSTALL: begin
+          refused = s.flags.installed || quarantined[id] || uncorrectable;
+          n = '0;
+          n.rcv_nxt = b.rcv_nxt;
+          n.mss = b.mss;
+          n.gen = s.gen + 1'b1;
+          n.flags.installed = 1'b1;
+          n.flags.ts_on = b.ts_on;
+          n.flags.sack_ok = b.sack_ok;
+          n.snd_una = b.snd_una;
+          n.snd_nxt = b.snd_nxt;
+          n.snd_wnd = b.snd_wnd;
+          n.expected_word = predicted_word(b.ts_on, b.snd_wnd, b.snd_wscale);
+          n.ts_offset = b.ts_offset;
+          n.ts_recent = b.ts_recent;
+          n.iss = b.iss;
+          n.irs = b.irs;
+          n.ssthresh = b.ssthresh;
+          n.cwnd = b.cwnd;
+          n.last_ack = b.rcv_nxt;
+          n.rcv_limit = b.rcv_credit + (32'd1 << b.rcv_ring_log2);
+          n.send_tail = b.send_tail;
+          n.snd_wscale = b.snd_wscale;
+          n.rcv_wscale = b.rcv_wscale;
+          n.rcv_ring_log2 = b.rcv_ring_log2;
+        end
+        CMD_MODIFY: begin
+          refused = !s.flags.installed || quarantined[id];
+          if (cmd.resume) n.flags.paused = 1'b0;
+        end
+        CMD_RETRIEVE: begin
+          refused = !s.flags.installed && !quarantined[id];
+          n.flags.installed = 1'b0;
+        end
+        default: begin
+          refused = !s.flags.installed && !quarantined[id] && !uncorrectable;
+          n = '0;
+          n.gen = s.gen + 1'b1;
+        end
+      endcase
+
+      e.rsp_valid = 1'b1;
+      e.rsp.op = cmd.op;
+      e.rsp.id = cmd.id;
+      if (refused) begin
+        e.rsp.status = CMD_BAD_CONN;
+        e.rsp.gen = s.gen;
+        e.rsp.quarantined = quarantined[id];
+        if (!quarantined[id] && !uncorrectable) write_back(id, s);
+        return e;
+      end
+      e.rsp.status = CMD_OK;
+
+      // A quarantined word is read corrupt, so its retrieved state is not predicted
+      e.rsp_state = !(cmd.op == CMD_RETRIEVE && (quarantined[id] || uncorrectable));
+      if (cmd.op == CMD_ABORT) quarantined[id] = 1'b0;
+      e.rsp.gen = n.gen;
+      e.rsp.quarantined = quarantined[id];
+      e.rsp.state = cmd.op == CMD_RETRIEVE ? s : n;
+      if (quarantined[id]) state[id] = n;
+      else write_back(id, n);
+      return e;
+    endfunction
+  endclass
+
 endpackage

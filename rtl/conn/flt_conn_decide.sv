@@ -155,7 +155,6 @@ module flt_conn_decide (
     cmd_rsp_o.op = cmd_i.op;
     cmd_rsp_o.id = cmd_i.id;
     cmd_rsp_o.status = CMD_OK;
-    cmd_rsp_o.quarantined = quarantined_i || new_error_i;
     release_o = 1'b0;
 
     unique case (outcome)
@@ -224,6 +223,7 @@ module flt_conn_decide (
       endcase
     end
 
+    cmd_rsp_o.quarantined = dropped && !release_o;
     cmd_rsp_o.gen   = state_o.gen;
     cmd_rsp_o.state = cmd_i.op == CMD_RETRIEVE ? state_i : state_o;
   end

@@ -305,7 +305,7 @@ package tb_conn_model_pkg;
         id: m.id,
         status: ok ? CMD_OK : CMD_BAD_CONN,
         gen: n.gen,
-        quarantined: quar || bad,
+        quarantined: (quar || bad) && !(m.op == CMD_ABORT && ok),
         state: m.op == CMD_RETRIEVE ? s : n
     };
   endfunction

@@ -1,0 +1,3 @@
+-f rtl/conn/flt_conn.f
+dv/model/flt_ref_pkg.sv
+dv/unit/conn_ref/tb_conn_ref.sv

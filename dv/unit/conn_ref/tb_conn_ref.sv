@@ -1,0 +1,1339 @@
+module tb_conn_ref;
+  import flt_pkg::*;
+  import flt_ref_pkg::*;
+
+  parameter int unsigned BUILD = 2;
+  localparam cfg_t CFG = build_cfg(BUILD);
+  localparam int unsigned Conns = CFG.conn_count;
+  localparam int unsigned QuarIndexBits = $clog2(Conns / 32);
+  localparam int unsigned OutputDelay = 4;
+  localparam int unsigned CreditDelay = 2;
+  localparam int unsigned LateLimit = 12;
+  localparam int unsigned PayloadOffset = 66;
+  localparam int unsigned ActiveConns = 24;
+  localparam int unsigned CreditCap = 24;
+
+  // CLOCK AND DUT
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk_i = ~clk_i;
+
+  logic                                init_done_o;
+  logic            [             31:0] tick_i;
+  logic                                commit_valid_i;
+  logic                                commit_ready_o;
+  commit_event_t                       commit_i;
+  logic                                other_valid_i;
+  logic                                other_ready_o;
+  conn_other_t                         other_i;
+  logic                                cmd_valid_i;
+  logic                                cmd_ready_o;
+  conn_cmd_t                           cmd_i;
+  logic                                cmd_rsp_valid_o;
+  conn_cmd_rsp_t                       cmd_rsp_o;
+  logic                                dec_valid_o;
+  conn_decision_t                      dec_o;
+  logic                                buf_valid_o;
+  conn_buf_t                           buf_o;
+  logic                                ack_valid_o;
+  ack_req_t                            ack_o;
+  logic                                exc_credit_i;
+  logic                                exc_valid_o;
+  conn_exception_t                     exc_o;
+  logic            [QuarIndexBits-1:0] quar_index_i;
+  logic            [             31:0] quar_word_o;
+  logic            [       ConnBits:0] quar_count_o;
+  logic                                stale_o;
+  logic                                quar_drop_o;
+  logic                                exc_drop_o;
+  logic                                ecc_corrected_o;
+  logic                                error_o;
+
+  flt_conn #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (init_done_o),
+      .tick_i         (tick_i),
+      .commit_valid_i (commit_valid_i),
+      .commit_ready_o (commit_ready_o),
+      .commit_i       (commit_i),
+      .other_valid_i  (other_valid_i),
+      .other_ready_o  (other_ready_o),
+      .other_i        (other_i),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_ready_o    (cmd_ready_o),
+      .cmd_i          (cmd_i),
+      .cmd_rsp_valid_o(cmd_rsp_valid_o),
+      .cmd_rsp_o      (cmd_rsp_o),
+      .dec_valid_o    (dec_valid_o),
+      .dec_o          (dec_o),
+      .buf_valid_o    (buf_valid_o),
+      .buf_o          (buf_o),
+      .ack_valid_o    (ack_valid_o),
+      .ack_o          (ack_o),
+      .exc_credit_i   (exc_credit_i),
+      .exc_valid_o    (exc_valid_o),
+      .exc_o          (exc_o),
+      .quar_index_i   (quar_index_i),
+      .quar_word_o    (quar_word_o),
+      .quar_count_o   (quar_count_o),
+      .stale_o        (stale_o),
+      .quar_drop_o    (quar_drop_o),
+      .exc_drop_o     (exc_drop_o),
+      .ecc_corrected_o(ecc_corrected_o),
+      .error_o        (error_o)
+  );
+
+  // STIMULUS AND BOOKKEEPING
+  typedef enum int {
+    ITEM_COMMIT,
+    ITEM_OTHER,
+    ITEM_CMD
+  } item_kind_e;
+
+  typedef struct {
+    item_kind_e    kind;
+    commit_event_t commit;
+    conn_other_t   other;
+    conn_cmd_t     cmd;
+    int unsigned   gap;
+    int unsigned   cycle;
+    logic [31:0]   tick;
+    int unsigned   credit_after;  // one credit this many cycles after acceptance
+    string         label;
+  } item_t;
+
+  typedef struct {
+    conn_expect_t outputs;
+    item_t        item;
+  } pending_t;
+
+  typedef struct {
+    seq_t        seq;
+    seq_t        una;
+    logic [31:0] ts;
+    logic [31:0] word;
+    gen_t        gen;
+    bit          ts_on;
+    int unsigned mss;
+  } peer_t;
+
+  typedef struct {
+    int unsigned id;
+    int unsigned lane;
+    int unsigned bits;
+  } flip_t;
+
+  conn_model   model;
+  item_t       commit_q             [    $];
+  item_t       other_q              [    $];
+  item_t       cmd_q                [    $];
+  item_t       accepted_q           [    $];
+  pending_t    expect_q             [    $];
+  flip_t       flip_q               [    $];
+  int unsigned gap_count            [    3];
+  bit          presented            [    3];
+  int unsigned inflight             [Conns];
+  int          last_accept          [Conns];
+  bit          cmd_busy             [Conns];
+  peer_t       peer                 [Conns];
+  int unsigned cycle = 0;
+  int          last_any_accept = -8;
+  int unsigned errors = 0;
+  int unsigned compared = 0;
+  int unsigned credit_rate = 0;
+  int unsigned credit_budget = 0;
+  int unsigned credit_at = 0;
+  int unsigned distance_two = 0;
+  int unsigned distance_four = 0;
+  bit          cmd_pending = 1'b0;
+  int unsigned last_command = 0;
+  int unsigned outcome_count        [   16];
+  int unsigned reason_count         [    8];
+  int unsigned rsp_count            [    2];
+  int unsigned corrected_count = 0;
+  int unsigned error_count = 0;
+  int unsigned immediate_count = 0;
+  int unsigned delayed_count = 0;
+  int unsigned buf_number = 0;
+  int unsigned max_cycles;
+  int unsigned seed;
+  int unsigned trace_conn = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 40) $display("%%Error: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int unsigned item_conn(item_t item);
+    unique case (item.kind)
+      ITEM_COMMIT: return item.commit.conn.id;
+      ITEM_OTHER:  return item.other.conn.id;
+      default:     return item.cmd.id;
+    endcase
+  endfunction
+
+  function automatic string describe(item_t item);
+    unique case (item.kind)
+      ITEM_COMMIT:
+      return $sformatf(
+          "%s commit conn %0d gen %0d seq %h len %0d flags %h ack %h word %h ts %0d/%h accepted %0d",
+          item.label,
+          item.commit.conn.id,
+          item.commit.conn.gen,
+          item.commit.hdr.tcp.seq,
+          item.commit.hdr.payload_len,
+          item.commit.hdr.tcp.flags,
+          item.commit.hdr.tcp.ack,
+          item.commit.hdr.tcp.word4,
+          item.commit.hdr.tcp.ts_valid,
+          item.commit.hdr.tcp.ts_val,
+          item.cycle
+      );
+      ITEM_OTHER:
+      return $sformatf(
+          "%s %s conn %0d gen %0d seq %h accepted %0d",
+          item.label,
+          item.other.kind.name(),
+          item.other.conn.id,
+          item.other.conn.gen,
+          item.other.seq,
+          item.cycle
+      );
+      default:
+      return $sformatf(
+          "%s %s conn %0d resume %0d accepted %0d",
+          item.label,
+          item.cmd.op.name(),
+          item.cmd.id,
+          item.cmd.resume,
+          item.cycle
+      );
+    endcase
+  endfunction
+
+  // OUTPUT COMPARISON
+  function automatic void compare(pending_t pending);
+    conn_expect_t e;
+    string what;
+    e = pending.outputs;
+    what = describe(pending.item);
+    compared++;
+    if ($test$plusargs("trace") && item_conn(pending.item) == trace_conn)
+      $display(
+          "trace %0d: %s -> %s %s", cycle, what, dec_o.outcome.name(), cmd_rsp_o.status.name()
+      );
+    if (cycle - pending.item.cycle != OutputDelay) begin
+      fail($sformatf(
+           "outputs %0d cycles after acceptance, expected %0d: %s",
+           cycle - pending.item.cycle,
+           OutputDelay,
+           what
+           ));
+    end
+
+    if (dec_valid_o !== e.dec_valid) begin
+      fail($sformatf("dec_valid %0d expected %0d: %s", dec_valid_o, e.dec_valid, what));
+    end else if (e.dec_valid) begin
+      outcome_count[dec_o.outcome]++;
+      if (dec_o.kind !== e.dec.kind || dec_o.conn !== e.dec.conn ||
+          dec_o.outcome !== e.dec.outcome || dec_o.rcv_nxt !== e.dec.rcv_nxt ||
+          dec_o.snd_una !== e.dec.snd_una || dec_o.seq !== e.dec.seq)
+        fail($sformatf(
+             "decision %s rcv_nxt %h snd_una %h seq %h, expected %s rcv_nxt %h snd_una %h seq %h: %s",
+             dec_o.outcome.name(),
+             dec_o.rcv_nxt,
+             dec_o.snd_una,
+             dec_o.seq,
+             e.dec.outcome.name(),
+             e.dec.rcv_nxt,
+             e.dec.snd_una,
+             e.dec.seq,
+             what
+             ));
+      if (e.dec_detail && (dec_o.end_seq !== e.dec.end_seq ||
+                           dec_o.payload_offset !== e.dec.payload_offset ||
+                           dec_o.payload_len !== e.dec.payload_len ||
+                           dec_o.buffer !== e.dec.buffer))
+        fail($sformatf("decision range or buffer %p, expected %p: %s", dec_o, e.dec, what));
+    end
+
+    if (buf_valid_o !== e.buf_valid) begin
+      fail($sformatf("buf_valid %0d expected %0d: %s", buf_valid_o, e.buf_valid, what));
+    end else if (e.buf_valid && buf_o !== e.buffer) begin
+      fail($sformatf(
+           "buffer %p keep %0d, expected %p keep %0d: %s",
+           buf_o.buffer,
+           buf_o.keep,
+           e.buffer.buffer,
+           e.buffer.keep,
+           what
+           ));
+    end
+
+    if (ack_valid_o !== e.ack_valid) begin
+      fail($sformatf("ack_valid %0d expected %0d: %s", ack_valid_o, e.ack_valid, what));
+    end else if (e.ack_valid) begin
+      if (ack_o.immediate) immediate_count++;
+      else delayed_count++;
+      if (ack_o !== e.ack) fail($sformatf("ACK request %p, expected %p: %s", ack_o, e.ack, what));
+    end
+
+    if (exc_valid_o !== e.exc_valid) begin
+      fail($sformatf("exc_valid %0d expected %0d: %s", exc_valid_o, e.exc_valid, what));
+    end else if (e.exc_valid) begin
+      reason_count[exc_o.reason]++;
+      if (exc_o.reason !== e.exc.reason || exc_o.conn.id !== e.exc.conn.id ||
+          exc_o.has_frame !== e.exc.has_frame)
+        fail($sformatf(
+             "exception %s conn %0d frame %0d, expected %s conn %0d frame %0d: %s",
+             exc_o.reason.name(),
+             exc_o.conn.id,
+             exc_o.has_frame,
+             e.exc.reason.name(),
+             e.exc.conn.id,
+             e.exc.has_frame,
+             what
+             ));
+      else if (e.exc_detail && exc_o !== e.exc)
+        fail($sformatf("exception record %p, expected %p: %s", exc_o, e.exc, what));
+    end
+
+    if (cmd_rsp_valid_o !== e.rsp_valid) begin
+      fail($sformatf("cmd_rsp_valid %0d expected %0d: %s", cmd_rsp_valid_o, e.rsp_valid, what));
+    end else if (e.rsp_valid) begin
+      cmd_pending = 1'b0;
+      rsp_count[cmd_rsp_o.status==CMD_OK?0 : 1]++;
+      if (cmd_rsp_o.op !== e.rsp.op || cmd_rsp_o.id !== e.rsp.id ||
+          cmd_rsp_o.status !== e.rsp.status || cmd_rsp_o.gen !== e.rsp.gen ||
+          cmd_rsp_o.quarantined !== e.rsp.quarantined)
+        fail($sformatf(
+             "response %s status %s gen %0d quarantined %0d, expected %s gen %0d %0d: %s",
+             cmd_rsp_o.op.name(),
+             cmd_rsp_o.status.name(),
+             cmd_rsp_o.gen,
+             cmd_rsp_o.quarantined,
+             e.rsp.status.name(),
+             e.rsp.gen,
+             e.rsp.quarantined,
+             what
+             ));
+      else if (e.rsp_state && cmd_rsp_o.state !== e.rsp.state)
+        fail($sformatf("response state %p, expected %p: %s", cmd_rsp_o.state, e.rsp.state, what));
+    end
+
+    if (stale_o !== e.stale || quar_drop_o !== e.quar_drop || exc_drop_o !== e.exc_drop ||
+        ecc_corrected_o !== e.corrected || error_o !== e.error)
+      fail($sformatf(
+           "pulses stale %0d quar_drop %0d exc_drop %0d corrected %0d error %0d, expected %0d %0d %0d %0d %0d: %s",
+           stale_o,
+           quar_drop_o,
+           exc_drop_o,
+           ecc_corrected_o,
+           error_o,
+           e.stale,
+           e.quar_drop,
+           e.exc_drop,
+           e.corrected,
+           e.error,
+           what
+           ));
+    corrected_count += ecc_corrected_o;
+    error_count += error_o;
+  endfunction
+
+  // PORT DRIVERS AND MONITOR
+  function automatic bit take(ref item_t queue[$], input int port, output item_t item);
+    if (queue.size() == 0) return 1'b0;
+    if (gap_count[port] < queue[0].gap) begin
+      gap_count[port]++;
+      return 1'b0;
+    end
+    item = queue[0];
+    presented[port] = 1'b1;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk_i) begin
+    item_t item;
+    bit any_output;
+    int accepts;
+    cycle++;
+    tick_i <= tick_i + 1;
+
+    if (!rst_ni) begin
+      foreach (accepted_q[i]) begin
+        inflight[item_conn(accepted_q[i])]--;
+        if (accepted_q[i].kind == ITEM_CMD) cmd_busy[item_conn(accepted_q[i])] = 1'b0;
+      end
+      accepted_q.delete();
+      expect_q.delete();
+      cmd_pending = 1'b0;
+      model.reset();
+      presented = '{default: 0};
+      gap_count = '{default: 0};
+
+      // A held commit stays valid through the reset
+      presented[0] = commit_q.size() != 0;
+      if (presented[0]) commit_i <= commit_q[0].commit;
+      commit_valid_i <= presented[0];
+      other_valid_i <= 1'b0;
+      cmd_valid_i <= 1'b0;
+      exc_credit_i <= 1'b0;
+      credit_budget = 0;
+      credit_at = 0;
+      if (commit_ready_o === 1'b1 || other_ready_o === 1'b1 || cmd_ready_o === 1'b1)
+        fail("ready asserted in reset");
+    end else begin
+      // Credits of this cycle
+      if (exc_credit_i) model.give_credit();
+
+      // Handshake rules
+      if (!init_done_o && (commit_ready_o || other_ready_o || cmd_ready_o))
+        fail("ready before init_done");
+      if (other_ready_o && commit_valid_i) fail("other_ready_o with a commit valid");
+      if (cmd_ready_o && (commit_valid_i || other_valid_i)) fail("cmd_ready_o with an event valid");
+
+      // Acceptance
+      accepts = 0;
+      if (commit_valid_i && commit_ready_o) begin
+        item = commit_q.pop_front();
+        item.cycle = cycle;
+        item.tick = tick_i;
+        accepted_q.push_back(item);
+        presented[0] = 1'b0;
+        gap_count[0] = 0;
+        accepts++;
+      end
+      if (other_valid_i && other_ready_o) begin
+        item = other_q.pop_front();
+        item.cycle = cycle;
+        item.tick = tick_i;
+        accepted_q.push_back(item);
+        presented[1] = 1'b0;
+        gap_count[1] = 0;
+        accepts++;
+      end
+      if (cmd_valid_i && cmd_ready_o) begin
+        // The next command may enter while the previous response is out
+        if (cmd_pending && cycle - last_command < OutputDelay)
+          fail($sformatf("command accepted %0d cycles after the previous one", cycle - last_command
+               ));
+        last_command = cycle;
+        cmd_pending = 1'b1;
+        item = cmd_q.pop_front();
+        item.cycle = cycle;
+        item.tick = tick_i;
+        accepted_q.push_back(item);
+        presented[2] = 1'b0;
+        gap_count[2] = 0;
+        accepts++;
+      end
+      if (accepts > 1) fail("two ports accepted in one cycle");
+      if (accepts != 0) begin
+        if (accepted_q[$].credit_after != 0) credit_at = cycle + accepted_q[$].credit_after;
+        if (cycle - last_any_accept < 2) fail("events accepted in adjacent cycles");
+        last_any_accept = cycle;
+        if (cycle - last_accept[item_conn(accepted_q[$])] == 2) distance_two++;
+        if (cycle - last_accept[item_conn(accepted_q[$])] == 4) distance_four++;
+        last_accept[item_conn(accepted_q[$])] = cycle;
+      end
+
+      // Fault injection away from the connection's own write-backs
+      if (init_done_o && flip_q.size() != 0 && cycle - last_accept[flip_q[0].id] >= 8) begin
+        flip_t flip;
+        int unsigned first;
+        flip  = flip_q.pop_front();
+        first = $urandom_range(71);
+        dut.u_state.flip_bit(flip.id, flip.lane * 72 + first);
+        if (flip.bits > 1)
+          dut.u_state.flip_bit(flip.id, flip.lane * 72 + (first + 1 + $urandom_range(70)) % 72);
+        repeat (flip.bits) model.flip(flip.id, flip.lane);
+        if ($test$plusargs("trace"))
+          $display("flip conn %0d lane %0d bits %0d at %0d", flip.id, flip.lane, flip.bits, cycle);
+      end
+
+      // Model at the credit decision of each event
+      while (accepted_q.size() != 0 && accepted_q[0].cycle + CreditDelay <= cycle) begin
+        pending_t pending;
+        item = accepted_q.pop_front();
+        pending.item = item;
+        unique case (item.kind)
+          ITEM_COMMIT: pending.outputs = model.commit(item.commit, item.tick);
+          ITEM_OTHER:  pending.outputs = model.other(item.other);
+          default:     pending.outputs = model.command(item.cmd);
+        endcase
+        inflight[item_conn(item)]--;
+        if (item.kind == ITEM_CMD) cmd_busy[item_conn(item)] = 1'b0;
+        expect_q.push_back(pending);
+      end
+
+      // Outputs in order
+      any_output = dec_valid_o || buf_valid_o || ack_valid_o || exc_valid_o || cmd_rsp_valid_o ||
+          stale_o || quar_drop_o || exc_drop_o || ecc_corrected_o || error_o;
+      if (any_output) begin
+        if (expect_q.size() == 0) fail("output without an accepted event");
+        else compare(expect_q.pop_front());
+      end else if (expect_q.size() != 0 && cycle > expect_q[0].item.cycle + LateLimit) begin
+        fail($sformatf("no output for %s", describe(expect_q[0].item)));
+        void'(expect_q.pop_front());
+      end
+
+      // Next inputs
+      if (!presented[0]) begin
+        if (take(commit_q, 0, item)) commit_i <= item.commit;
+      end
+      commit_valid_i <= presented[0];
+      if (!presented[1]) begin
+        if (take(other_q, 1, item)) other_i <= item.other;
+      end
+      other_valid_i <= presented[1];
+      if (!presented[2]) begin
+        if (take(cmd_q, 2, item)) cmd_i <= item.cmd;
+      end
+      cmd_valid_i <= presented[2];
+
+      if (credit_at != 0) begin
+        exc_credit_i <= cycle + 1 == credit_at;
+        if (cycle + 1 >= credit_at) credit_at = 0;
+      end else if (credit_budget != 0) begin
+        exc_credit_i <= 1'b1;
+        credit_budget--;
+      end else begin
+        exc_credit_i <= init_done_o && model.credits < CreditCap &&
+            $urandom_range(99) < credit_rate;
+      end
+    end
+  end
+
+  // STIMULUS BUILDERS
+  function automatic void push(item_t item);
+    int unsigned id;
+    id = item_conn(item);
+    inflight[id]++;
+    unique case (item.kind)
+      ITEM_COMMIT: commit_q.push_back(item);
+      ITEM_OTHER:  other_q.push_back(item);
+      default: begin
+        cmd_busy[id] = 1'b1;
+        cmd_q.push_back(item);
+      end
+    endcase
+  endfunction
+
+  function automatic conn_block_t make_block(seq_t rcv_nxt, bit ts_on, int unsigned mss,
+                                             logic [31:0] snd_wnd, logic [3:0] snd_wscale,
+                                             logic [4:0] ring_log2, logic [31:0] ts_recent);
+    conn_block_t block;
+    block = '0;
+    block.ts_on = ts_on;
+    block.sack_ok = $urandom_range(1);
+    block.irs = rcv_nxt - 1;
+    block.iss = $urandom();
+    block.rcv_nxt = rcv_nxt;
+    block.snd_una = block.iss + 1;
+    block.snd_nxt = block.snd_una + 32'd200000;
+    block.snd_wnd = snd_wnd;
+    block.snd_wscale = snd_wscale;
+    block.rcv_wscale = $urandom_range(7);
+    block.mss = 16'(mss);
+    block.ts_recent = ts_recent;
+    block.ts_offset = $urandom();
+    block.cwnd = $urandom();
+    block.ssthresh = $urandom();
+    block.rcv_ring_log2 = ring_log2;
+    block.send_tail = $urandom();
+    block.rcv_credit = rcv_nxt;
+    return block;
+  endfunction
+
+  function automatic item_t make_cmd(conn_cmd_op_e op, int unsigned id, conn_block_t block,
+                                     bit resume = 1'b0);
+    item_t item;
+    item = '{kind: ITEM_CMD, label: "", default: '0};
+    item.cmd.op = op;
+    item.cmd.id = conn_id_t'(id);
+    item.cmd.resume = resume;
+    item.cmd.block = block;
+    return item;
+  endfunction
+
+  // Peer view copied from the model once the connection is quiet
+  function automatic void sync(int unsigned id);
+    conn_state_t state;
+    state = model.state[id];
+    peer[id].seq = state.rcv_nxt;
+    peer[id].una = state.snd_una;
+    if (seq_after(state.ts_recent, peer[id].ts) || !peer[id].ts_on) peer[id].ts = state.ts_recent;
+    peer[id].word  = state.expected_word;
+    peer[id].gen   = state.gen;
+    peer[id].ts_on = state.flags.ts_on;
+    peer[id].mss   = state.mss;
+  endfunction
+
+  function automatic item_t make_commit(int unsigned id, seq_t seq, int unsigned length,
+                                        logic [8:0] flags, seq_t ack, logic [31:0] word,
+                                        bit ts_valid, logic [31:0] ts_val);
+    item_t item;
+    commit_event_t ev;
+    item = '{kind: ITEM_COMMIT, label: "", default: '0};
+    ev = '0;
+    ev.conn.id = conn_id_t'(id);
+    ev.conn.gen = peer[id].gen;
+    ev.hdr.port = port_t'($urandom_range(3));
+    ev.hdr.cls = CLS_TCP;
+    ev.hdr.l3_offset = 5'd14;
+    ev.hdr.l4_offset = 8'd34;
+    ev.hdr.payload_offset = 8'(PayloadOffset);
+    ev.hdr.payload_len = frame_len_t'(length);
+    ev.hdr.ip_len = 16'(length + PayloadOffset - 14);
+    ev.hdr.ip_proto = 8'd6;
+    ev.hdr.tcp.seq = seq;
+    ev.hdr.tcp.ack = ack;
+    ev.hdr.tcp.word4 = word;
+    ev.hdr.tcp.word4[24:16] = flags;
+    ev.hdr.tcp.data_offset = word[31:28];
+    ev.hdr.tcp.flags = flags;
+    ev.hdr.tcp.window = word[15:0];
+    ev.hdr.tcp.ts_valid = ts_valid;
+    ev.hdr.tcp.ts_val = ts_val;
+    ev.hdr.tcp.ts_ecr = $urandom();
+    ev.verdict.frame_len = frame_len_t'(length + PayloadOffset + 4);
+    ev.verdict.fcs_ok = 1'b1;
+    ev.verdict.ip_csum_ok = 1'b1;
+    ev.verdict.l4_csum_ok = 1'b1;
+    ev.verdict.len_ok = 1'b1;
+    ev.verdict.l4_sum = $urandom();
+    ev.buffer.buffer.pool = pool_t'(length > 2000 ? 2 : (length > 150 ? 1 : 0));
+    ev.buffer.buffer.num = buf_num_t'(buf_number++);
+    ev.buffer.length = frame_len_t'(length + PayloadOffset + 4);
+    item.commit = ev;
+    return item;
+  endfunction
+
+  localparam logic [8:0] FlagsAck = 9'h010;
+  localparam logic [8:0] FlagsPsh = 9'h018;
+
+  // In-order data from the peer view
+  function automatic item_t data_segment(int unsigned id, int unsigned length, bit psh = 1'b0);
+    item_t item;
+    peer[id].ts += $urandom_range(2);
+    item = make_commit(
+        id,
+        peer[id].seq,
+        length,
+        psh ? FlagsPsh : FlagsAck,
+        peer[id].una,
+        peer[id].word,
+        peer[id].ts_on,
+        peer[id].ts
+    );
+    peer[id].seq += length;
+    item.label = "data";
+    return item;
+  endfunction
+
+  function automatic item_t pure_ack(int unsigned id, int unsigned advance);
+    item_t item;
+    peer[id].una += advance;
+    item = make_commit(id, peer[id].seq, 0, FlagsAck, peer[id].una, peer[id].word, peer[id].ts_on,
+                       peer[id].ts);
+    item.label = "ack";
+    return item;
+  endfunction
+
+  function automatic item_t make_other(event_kind_e kind, int unsigned id, seq_t seq);
+    item_t item;
+    item = '{kind: ITEM_OTHER, label: "", default: '0};
+    item.other.kind = kind;
+    item.other.conn.id = conn_id_t'(id);
+    item.other.conn.gen = peer[id].gen;
+    item.other.seq = seq;
+    return item;
+  endfunction
+
+  function automatic void clear_drive();
+    foreach (commit_q[i]) inflight[item_conn(commit_q[i])]--;
+    foreach (other_q[i]) inflight[item_conn(other_q[i])]--;
+    foreach (cmd_q[i]) begin
+      inflight[item_conn(cmd_q[i])]--;
+      cmd_busy[item_conn(cmd_q[i])] = 1'b0;
+    end
+    commit_q.delete();
+    other_q.delete();
+    cmd_q.delete();
+    flip_q.delete();
+  endfunction
+
+  // TEST TASKS
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk_i);
+  endtask
+
+  task automatic drain();
+    int unsigned start;
+    start = cycle;
+    while (commit_q.size() != 0 || other_q.size() != 0 || cmd_q.size() != 0 ||
+           accepted_q.size() != 0 || expect_q.size() != 0 || flip_q.size() != 0 ||
+           credit_budget != 0) begin
+      @(posedge clk_i);
+      if (cycle - start > 200000) begin
+        fail("pipeline did not drain");
+        break;
+      end
+    end
+    wait_cycles(8);
+  endtask
+
+  task automatic do_reset(int unsigned length);
+    @(posedge clk_i);
+    rst_ni <= 1'b0;
+    wait_cycles(length);
+    rst_ni <= 1'b1;
+  endtask
+
+  task automatic wait_init();
+    int unsigned start;
+    start = cycle;
+    while (init_done_o !== 1'b1) begin
+      @(posedge clk_i);
+      if (cycle - start > Conns + 100) begin
+        fail("init_done_o did not rise");
+        break;
+      end
+    end
+    if (cycle - start < Conns - 2) fail($sformatf("state clear took %0d cycles", cycle - start));
+  endtask
+
+  task automatic check_quarantine();
+    int unsigned expected_count;
+    for (int unsigned index = 0; index < Conns / 32; index++) begin
+      @(posedge clk_i);
+      quar_index_i <= QuarIndexBits'(index);
+      @(posedge clk_i);
+      @(negedge clk_i);
+      if (quar_word_o !== model.quarantine_word(index))
+        fail($sformatf(
+             "quarantine word %0d %h, expected %h", index, quar_word_o, model.quarantine_word(index)
+             ));
+    end
+    expected_count = model.quarantine_count();
+    if (quar_count_o !== (ConnBits + 1)'(expected_count))
+      fail($sformatf("quar_count_o %0d, expected %0d", quar_count_o, expected_count));
+  endtask
+
+  task automatic install(int unsigned id, seq_t rcv_nxt, bit ts_on, int unsigned mss = 1000,
+                         logic [31:0] snd_wnd = 32'h0002_0000, logic [3:0] snd_wscale = 4'd2,
+                         logic [4:0] ring_log2 = 5'd16, logic [31:0] ts_recent = 32'h1000);
+    push(make_cmd(
+         CMD_INSTALL, id, make_block(rcv_nxt, ts_on, mss, snd_wnd, snd_wscale, ring_log2, ts_recent)
+         ));
+  endtask
+
+  task automatic give_credits(int unsigned count);
+    @(posedge clk_i);
+    credit_budget = count;
+  endtask
+
+  task automatic expect_credits_spent();
+    drain();
+    if (model.credits != 0) fail($sformatf("%0d credits left in the model", model.credits));
+  endtask
+
+  // DIRECTED
+  task automatic run_directed();
+    int unsigned a, b, c, d, q;
+    item_t item;
+    a = 5;
+    b = Conns - 1;
+    c = 37;
+    d = 64;
+    q = 100;
+
+    // Reset with a commit waiting from the first cycle after the release
+    peer[a] = '{default: '0};
+    push(make_commit(a, 32'd0, 10, FlagsAck, 32'd0, 32'd0, 1'b0, 32'd0));
+    do_reset(3);
+    wait_init();
+    drain();
+
+    // Installs, a second install refused, a modify and a retrieve of nothing
+    install(a, 32'h1000_0000, 1'b1);
+    install(b, 32'h7FFF_FF00, 1'b1, 1460, 32'h0000_FFFF, 4'd0);
+    install(c, 32'h2000_0000, 1'b0, 536, 32'h0001_0001, 4'd3, 5'd12);
+    install(d, 32'hFFFF_FF00, 1'b1, 1000, 32'h0004_0000, 4'd4, 5'd14, 32'hFFFF_FFF0);
+    install(q, 32'h3000_0000, 1'b1);
+    install(a, 32'h5, 1'b1);
+    push(make_cmd(CMD_MODIFY, 200, '0, 1'b1));
+    push(make_cmd(CMD_RETRIEVE, 201, '0));
+    push(make_cmd(CMD_ABORT, 202, '0));
+    drain();
+    foreach (peer[i]) sync(i);
+
+    // A, B, A two cycles apart and one connection back to back
+    push(data_segment(a, 10));
+    push(data_segment(b, 10));
+    push(data_segment(a, 10));
+    push(data_segment(b, 10));
+    push(data_segment(a, 10));
+    repeat (8) push(data_segment(a, 10));
+    repeat (8) push(data_segment(c, 100));
+    drain();
+
+    // ACK pattern of full-sized segments and PSH
+    repeat (4) push(data_segment(b, 1460));
+    push(data_segment(b, 100));
+    push(data_segment(b, 1460));
+    push(data_segment(b, 100, 1'b1));
+    push(data_segment(b, 1460));
+    push(data_segment(b, 1460));
+    drain();
+
+    // Pure ACKs, one past snd_nxt without and with a credit
+    push(pure_ack(a, 100));
+    push(pure_ack(a, 1));
+    push(pure_ack(a, 5000));
+    item = pure_ack(a, 300000);
+    item.label = "ack past snd_nxt";
+    push(item);
+    drain();
+    give_credits(1);
+    drain();
+    push(item);
+    expect_credits_spent();
+    sync(a);
+
+    // Sequence wrap across 2^32 and TSval wrap
+    peer[d].ts = 32'hFFFF_FFFE;
+    repeat (6) push(data_segment(d, 100));
+    peer[d].ts = 32'h0000_0003;
+    repeat (4) push(data_segment(d, 100, 1'b1));
+    drain();
+    if (!seq_after(model.state[d].rcv_nxt, 32'h0000_0000) || model.state[d].rcv_nxt > 32'h1000)
+      fail($sformatf("wrap test ended at rcv_nxt %h", model.state[d].rcv_nxt));
+
+    // PAWS: equal, one behind, missing, and a RST that skips it
+    sync(a);
+    push(data_segment(a, 10, 1'b1));
+    drain();
+    sync(a);
+    peer[a].ts = model.state[a].ts_recent;
+    item = make_commit(a, peer[a].seq, 20, FlagsPsh, peer[a].una, peer[a].word, 1'b1, peer[a].ts);
+    item.label = "TSval equal";
+    push(item);
+    drain();
+    sync(a);
+    item = make_commit(a, peer[a].seq, 20, FlagsAck, peer[a].una, peer[a].word, 1'b1,
+                       model.state[a].ts_recent - 1);
+    item.label = "TSval one behind";
+    push(item);
+    item = make_commit(a, peer[a].seq, 20, FlagsAck, peer[a].una, peer[a].word, 1'b0, 32'd0);
+    item.label = "no timestamp";
+    push(item);
+    item = make_commit(
+        a,
+        peer[a].seq,
+        20,
+        FlagsAck,
+        peer[a].una,
+        peer[a].word,
+        1'b1,
+        model.state[a].ts_recent + 32'h8000_0000
+    );
+    item.label = "TSval half the space ahead";
+    push(item);
+    drain();
+
+    // Failed verdicts and a dropped buffer leave the state alone
+    sync(a);
+    item = data_segment(a, 30);
+    item.commit.verdict.fcs_ok = 1'b0;
+    push(item);
+    item.commit.verdict.fcs_ok = 1'b1;
+    item.commit.verdict.l4_csum_ok = 1'b0;
+    push(item);
+    item.commit.verdict.l4_csum_ok = 1'b1;
+    item.commit.verdict.truncated  = 1'b1;
+    push(item);
+    item.commit.verdict.truncated = 1'b0;
+    item.commit.verdict.mac_error = 1'b1;
+    push(item);
+    item.commit.verdict.mac_error = 1'b0;
+    item.commit.buffer.dropped = 1'b1;
+    item.label = "dropped buffer";
+    push(item);
+    item.commit.buffer.dropped = 1'b0;
+    item.label = "retransmission";
+    push(item);
+    drain();
+
+    // Stale generation
+    sync(a);
+    item = data_segment(a, 10);
+    item.commit.conn.gen = peer[a].gen + 1'b1;
+    item.label = "stale";
+    push(item);
+    item = make_other(EV_CREDIT, a, peer[a].seq);
+    item.other.conn.gen = peer[a].gen - 1'b1;
+    push(item);
+    drain();
+    sync(a);
+
+    // Exceptions with and without a credit
+    item = data_segment(a, 10);
+    item.commit.hdr.tcp.word4[15:0] += 1;
+    item.commit.hdr.tcp.window += 1;
+    item.label = "window change";
+    push(item);
+    drain();
+    give_credits(2);
+    drain();
+    push(item);
+    item = make_commit(a, peer[a].seq + 1000, 10, FlagsAck, peer[a].una, peer[a].word, 1'b1,
+                       peer[a].ts);
+    item.label = "out of order";
+    push(item);
+    push(item);
+    expect_credits_spent();
+
+    // Credit arriving in the last cycle the check can see, then one cycle late
+    item = make_commit(a, peer[a].seq + 2000, 10, FlagsAck, peer[a].una, peer[a].word, 1'b1,
+                       peer[a].ts);
+    item.label = "credit at t+2";
+    item.credit_after = CreditDelay;
+    push(item);
+    drain();
+    item.label = "credit at t+3";
+    item.credit_after = CreditDelay + 1;
+    push(item);
+    drain();
+    item.label = "credit left over";
+    item.credit_after = 0;
+    push(item);
+    expect_credits_spent();
+
+    // Window edge and receive credit
+    sync(c);
+    while (seq_before(
+        peer[c].seq + 536, model.state[c].rcv_limit
+    )) begin
+      push(data_segment(c, 536));
+      drain();
+    end
+    push(data_segment(c, model.state[c].rcv_limit - peer[c].seq));
+    drain();
+    give_credits(1);
+    drain();
+    item = data_segment(c, 1);
+    item.label = "one byte past rcv_limit";
+    push(item);
+    push(item);
+    push(make_other(EV_CREDIT, c, model.state[c].rcv_nxt));
+    peer[c].seq -= 1;
+    drain();
+    push(item);
+    peer[c].seq += 1;
+    drain();
+
+    // RST and FIN at rcv_nxt stop the connection, away from it they do not
+    sync(a);
+    give_credits(3);
+    drain();
+    item = make_commit(a, peer[a].seq + 50, 0, 9'h004, peer[a].una, peer[a].word, 1'b1, 32'd0);
+    item.label = "RST away from rcv_nxt";
+    push(item);
+    item = make_commit(a, peer[a].seq, 0, 9'h004, peer[a].una, peer[a].word, 1'b1, 32'd0);
+    item.label = "RST with an old timestamp";
+    push(item);
+    push(data_segment(a, 10));
+    item = make_commit(b, peer[b].seq, 0, 9'h011, peer[b].una, peer[b].word, 1'b1, peer[b].ts);
+    item.label = "FIN";
+    push(item);
+    push(data_segment(b, 10));
+    drain();
+    expect_credits_spent();
+
+    // Placement and read failures, resume
+    sync(c);
+    push(data_segment(c, 100));
+    push(make_other(EV_PLACE_FAIL, c, peer[c].seq - 100));
+    peer[c].seq -= 100;
+    push(data_segment(c, 100));
+    drain();
+    push(make_cmd(CMD_MODIFY, c, '0, 1'b0));
+    push(make_cmd(CMD_MODIFY, c, '0, 1'b1));
+    drain();
+    sync(c);
+    push(data_segment(c, 100));
+    push(data_segment(c, 100));
+    push(make_other(EV_READ_FAIL, c, peer[c].seq - 100));
+    peer[c].seq -= 100;
+    push(data_segment(c, 100));
+    drain();
+
+    // Single-bit error
+    sync(q);
+    push(data_segment(q, 100));
+    drain();
+    flip_q.push_back('{id: q, lane: 2, bits: 1});
+    drain();
+    push(data_segment(q, 100));
+    push(data_segment(q, 100));
+    drain();
+
+    // Double-bit error with traffic: quarantine, neighbours unaffected, abort and reinstall
+    sync(q);
+    sync(a);
+    repeat (6) push(data_segment(q, 200));
+    drain();
+    flip_q.push_back('{id: q, lane: 3, bits: 2});
+    drain();
+    give_credits(1);
+    drain();
+    push(data_segment(q, 200));
+    push(data_segment(c, 10));
+    push(data_segment(q, 200));
+    push(make_other(EV_CREDIT, q, peer[q].seq));
+    drain();
+    check_quarantine();
+    install(q, 32'h4000_0000, 1'b1);
+    push(make_cmd(CMD_MODIFY, q, '0, 1'b1));
+    push(make_cmd(CMD_RETRIEVE, q, '0));
+    push(data_segment(q, 200));
+    install(q, 32'h4000_0000, 1'b1);
+    push(make_cmd(CMD_ABORT, q, '0));
+    drain();
+    check_quarantine();
+    push(make_cmd(CMD_ABORT, q, '0));
+    install(q, 32'h4000_0000, 1'b1);
+    drain();
+    sync(q);
+    repeat (4) push(data_segment(q, 200));
+    drain();
+
+    // Double-bit error found by a credit event, with no exception credit
+    flip_q.push_back('{id: b, lane: 7, bits: 2});
+    drain();
+    push(make_other(EV_CREDIT, b, peer[b].seq));
+    push(data_segment(b, 10));
+    drain();
+    check_quarantine();
+    push(make_cmd(CMD_ABORT, b, '0));
+    drain();
+
+    // Retrieve, then the connection is gone
+    sync(c);
+    push(make_cmd(CMD_RETRIEVE, c, '0));
+    push(data_segment(c, 10));
+    drain();
+    check_quarantine();
+
+    // Reset in traffic with a commit in the first cycle after the release
+    sync(a);
+    repeat (6) push(data_segment(a, 10));
+    wait_cycles(5);
+    clear_drive();
+    push(data_segment(a, 10));
+    do_reset(2);
+    wait_init();
+    drain();
+    check_quarantine();
+  endtask
+
+  // RANDOM
+  int unsigned active[ActiveConns];
+  bit double_pending[Conns];
+
+  function automatic item_t random_commit(int unsigned id);
+    item_t item;
+    int unsigned pick;
+    int unsigned length;
+    conn_state_t state;
+    state  = model.state[id];
+    pick   = $urandom_range(999);
+    length = $urandom_range(1, peer[id].mss);
+    if ($urandom_range(3) == 0) length = peer[id].mss;
+    if (pick < 450) begin
+      item = data_segment(id, length, $urandom_range(9) == 0);
+    end else if (pick < 560) begin
+      item = pure_ack(id, $urandom_range(1, 3000));
+    end else if (pick < 600) begin
+      item = data_segment(id, length);
+      peer[id].seq -= length;
+      unique case ($urandom_range(
+          4
+      ))
+        0: item.commit.verdict.fcs_ok = 1'b0;
+        1: item.commit.verdict.ip_csum_ok = 1'b0;
+        2: item.commit.verdict.l4_csum_ok = 1'b0;
+        3: item.commit.verdict.len_ok = 1'b0;
+        default: item.commit.verdict.truncated = 1'b1;
+      endcase
+      item.label = "bad verdict";
+    end else if (pick < 630) begin
+      item = data_segment(id, length);
+      peer[id].seq -= length;
+      item.commit.buffer.dropped = 1'b1;
+      item.label = "dropped";
+    end else if (pick < 670) begin
+      item = data_segment(id, length);
+      peer[id].seq -= length;
+      item.commit.hdr.tcp.ts_val = state.ts_recent - $urandom_range(1, 1000);
+      item.label = "old timestamp";
+    end else if (pick < 690) begin
+      item = data_segment(id, length);
+      peer[id].seq -= length;
+      item.commit.hdr.tcp.ts_valid = 1'b0;
+      item.label = "no timestamp";
+    end else if (pick < 750) begin
+      item = data_segment(id, length);
+      peer[id].seq -= length;
+      item.commit.hdr.tcp.seq += $urandom_range(1) ? length : -length;
+      item.label = "out of order";
+    end else if (pick < 780) begin
+      item = data_segment(id, length);
+      peer[id].seq -= length;
+      item.commit.conn.gen += 4'($urandom_range(1, 15));
+      item.label = "stale";
+    end else if (pick < 810) begin
+      item = data_segment(id, length);
+      peer[id].seq -= length;
+      item.commit.hdr.tcp.word4[15:0] ^= 16'(1 << $urandom_range(15));
+      item.commit.hdr.tcp.window = item.commit.hdr.tcp.word4[15:0];
+      item.label = "window change";
+    end else if (pick < 840) begin
+      item = data_segment(id, length);
+      peer[id].seq -= length;
+      item.commit.hdr.tcp.ack += $urandom_range(1, 500);
+      item.label = "new ACK with data";
+    end else begin
+      logic [8:0] flags;
+      unique case ($urandom_range(
+          4
+      ))
+        0: flags = 9'h014;
+        1: flags = 9'h002;
+        2: flags = 9'h011;
+        3: flags = 9'h030;
+        default: flags = 9'h019;
+      endcase
+      item = make_commit(
+          id,
+          peer[id].seq + ($urandom_range(
+              2
+          ) == 0 ? 32'd7 : 32'd0),
+          $urandom_range(
+              2
+          ) == 0 ? 0 : length,
+          flags,
+          peer[id].una,
+          peer[id].word,
+          peer[id].ts_on,
+          peer[id].ts + 1
+      );
+      item.label = "control flags";
+    end
+    return item;
+  endfunction
+
+  // One fault per word until an event has read it
+  function automatic bit flipped(int unsigned id);
+    foreach (model.flips[id][l]) if (model.flips[id][l] != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic run_random(int unsigned events);
+    int unsigned previous;
+    int unsigned id;
+    int unsigned pick;
+    conn_state_t state;
+    item_t item;
+
+    foreach (active[i]) begin
+      active[i] = (i * 97 + 3) % Conns;
+      if (i == ActiveConns - 1) active[i] = Conns - 1;
+    end
+    foreach (active[i]) begin
+      if (!model.state[active[i]].flags.installed && !model.quarantined[active[i]])
+        install(active[i], $urandom(), $urandom_range(3) != 0, $urandom_range(200, 1460),
+                $urandom_range(1000, 200000), 4'($urandom_range(6)), 5'($urandom_range(12, 18)),
+                $urandom());
+    end
+    drain();
+    foreach (peer[i]) sync(i);
+    previous = active[0];
+
+    for (int unsigned n = 0; n < events; n++) begin
+      // Periods without credits and input gaps
+      if (n % 2000 == 0) credit_rate = $urandom_range(3) == 0 ? 0 : $urandom_range(5, 40);
+      if (n % 5000 == 4999) begin
+        drain();
+        check_quarantine();
+      end
+      id = $urandom_range(99) < 40 ? previous : active[$urandom_range(ActiveConns-1)];
+      if (cmd_busy[id] || (flip_q.size() != 0 && flip_q[0].id == id)) continue;
+      previous = id;
+      if (inflight[id] == 0) sync(id);
+      state = model.state[id];
+      pick  = $urandom_range(999);
+
+      if (double_pending[id] && model.quarantined[id]) double_pending[id] = 1'b0;
+      if ((state.flags.fin_seen || state.flags.rst_seen) && inflight[id] == 0 && !double_pending[id] &&
+          $urandom_range(
+              3
+          ) == 0)
+        pick = 900;
+      if (pick < 830 || double_pending[id]) begin
+        item = random_commit(id);
+      end else if (pick < 866) begin
+        item = make_other(EV_CREDIT, id, state.rcv_nxt + $urandom_range(20000));
+      end else if (pick < 870) begin
+        // Credit that leaves rcv_limit below rcv_nxt, so the advertised window is negative
+        item = make_other(EV_CREDIT, id,
+                          state.rcv_nxt - (32'd1 << state.rcv_ring_log2) - $urandom_range(1, 3000));
+      end else if (pick < 880) begin
+        item = make_other(EV_PLACE_FAIL, id, peer[id].seq - $urandom_range(2000));
+        peer[id].seq = item.other.seq;
+      end else if (pick < 890) begin
+        item = make_other(EV_READ_FAIL, id, peer[id].seq - $urandom_range(2000));
+        peer[id].seq = item.other.seq;
+      end else if (pick < 950) begin
+        // Commands only on a quiet connection
+        if (inflight[id] != 0) continue;
+        if ($urandom_range(7) == 0) begin
+          // Refused: install over a live connection, modify of one never installed
+          if ($urandom_range(1)) push(make_cmd(CMD_MODIFY, 1, '0, 1'b1));
+          else if (state.flags.installed)
+            push(make_cmd(
+                 CMD_INSTALL,
+                 id,
+                 make_block(
+                     $urandom(), 1'b1, 1000, 32'h10000, 4'd0, 5'd14, $urandom())
+                 ));
+        end else if (model.quarantined[id] || state.flags.fin_seen || state.flags.rst_seen ||
+                     $urandom_range(
+                9
+            ) == 0) begin
+          push(make_cmd(
+               !model.quarantined[id] && $urandom_range(3) == 0 ? CMD_RETRIEVE : CMD_ABORT, id, '0
+               ));
+          install(id, $urandom(), $urandom_range(3) != 0, $urandom_range(200, 1460), $urandom_range(
+                  1000, 200000), 4'($urandom_range(6)), 5'($urandom_range(12, 18)), $urandom());
+        end else begin
+          push(make_cmd(CMD_MODIFY, id, '0, state.flags.paused || $urandom_range(1)));
+        end
+        continue;
+      end else if (pick < 960) begin
+        if (inflight[id] != 0 || model.quarantined[id] || double_pending[id] || flip_q.size() != 0 ||
+            flipped(
+                id
+            ))
+          continue;
+        flip_q.push_back('{id: id, lane: $urandom_range(7), bits: 1});
+        continue;
+      end else if (pick < 963) begin
+        if (inflight[id] != 0 || model.quarantined[id] || double_pending[id] || flip_q.size() != 0 ||
+            flipped(
+                id
+            ))
+          continue;
+        flip_q.push_back('{id: id, lane: $urandom_range(1, 7), bits: 2});
+        double_pending[id] = 1'b1;
+        continue;
+      end else begin
+        item = make_commit($urandom_range(Conns - 1), $urandom(), 10, FlagsAck, 0, 0, 1'b0, 0);
+        item.commit.conn.gen = $urandom();
+        item.label = "unknown connection";
+      end
+      item.gap = $urandom_range(9) < 6 ? 0 : $urandom_range(1, 6);
+      push(item);
+
+      // Keep the queues short so the peer view stays close to the model
+      while (commit_q.size() + other_q.size() + cmd_q.size() > 6) @(posedge clk_i);
+    end
+    drain();
+  endtask
+
+  // MAIN
+  initial begin
+    string test;
+    int unsigned events;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("trace_conn=%d", trace_conn));
+    if (!$value$plusargs("test=%s", test)) test = "directed";
+    if (!$value$plusargs("events=%d", events)) events = 5000;
+    if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 2000000;
+    process::self().srandom(seed);
+    model = new(Conns);
+    tick_i = 32'hFFFF_F000 + $urandom_range(4000);
+    quar_index_i = '0;
+    exc_credit_i = 1'b0;
+    commit_valid_i = 1'b0;
+    other_valid_i = 1'b0;
+    cmd_valid_i = 1'b0;
+    foreach (last_accept[c]) last_accept[c] = -100;
+    foreach (peer[c]) peer[c] = '{default: '0};
+    wait_cycles(3);
+    rst_ni = 1'b1;
+    wait_init();
+
+    unique case (test)
+      "directed": run_directed();
+      "random": run_random(events);
+      "reset": begin
+        for (int unsigned round = 0; round < 3; round++) begin
+          fork
+            run_random(events);
+            begin
+              wait_cycles($urandom_range(500, 3000));
+              clear_drive();
+              push(make_commit(active[0], 32'd0, 10, FlagsAck, 32'd0, 32'd0, 1'b0, 32'd0));
+              do_reset($urandom_range(1, 4));
+            end
+          join_any
+          disable fork;
+          wait_init();
+          foreach (double_pending[c]) double_pending[c] = 1'b0;
+          drain();
+        end
+        run_random(events);
+      end
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    drain();
+    check_quarantine();
+
+    $display("outcomes: complete %0d ack %0d reject %0d paws %0d exception %0d exc_drop %0d",
+             outcome_count[DEC_COMPLETE], outcome_count[DEC_ACK], outcome_count[DEC_REJECT],
+             outcome_count[DEC_PAWS], outcome_count[DEC_EXCEPTION], outcome_count[DEC_EXC_DROP]);
+    $display("outcomes: stale %0d quarantine %0d stopped %0d rollback %0d credit %0d",
+             outcome_count[DEC_STALE], outcome_count[DEC_QUARANTINE], outcome_count[DEC_STOPPED],
+             outcome_count[DEC_ROLLBACK], outcome_count[DEC_CREDIT]);
+    $display("ACK requests: immediate %0d delayed %0d, commands ok %0d refused %0d",
+             immediate_count, delayed_count, rsp_count[0], rsp_count[1]);
+    $display("ECC: corrected %0d uncorrectable %0d, events compared %0d", corrected_count,
+             error_count, compared);
+    $display("exception reasons: RST %0d FIN %0d SYN %0d URG %0d UNCLASSIFIED %0d QUARANTINE %0d",
+             reason_count[EXC_RST], reason_count[EXC_FIN], reason_count[EXC_SYN],
+             reason_count[EXC_URG], reason_count[EXC_UNCLASSIFIED], reason_count[EXC_QUARANTINE]);
+    $display("same connection at distance two %0d, four %0d", distance_two, distance_four);
+    if (compared == 0) fail("nothing compared");
+    if (distance_two == 0 || distance_four == 0) fail("no forwarding case");
+    for (int o = DEC_COMPLETE; o <= DEC_CREDIT; o++)
+    if (outcome_count[o] == 0) fail($sformatf("outcome %s never seen", conn_outcome_e'(o)));
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // WATCHDOG
+  always @(posedge clk_i) begin
+    if (cycle > max_cycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+endmodule

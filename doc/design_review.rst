@@ -24,8 +24,8 @@ First review
      - high
      - Every event between read and write-back forwards its updated state, youngest match first. The island
        record and the placement context forward the same way.
-     - conn unit test: events A, B, A two cycles apart, eight back-to-back frames of one connection, and
-       random runs that fail unless both forwarding distances were used. Connection pipeline model
+     - conn and conn_ref unit tests: events A, B, A two cycles apart, eight back-to-back frames of one
+       connection, and random runs that fail unless both forwarding distances were used. Connection pipeline model
        (``make model``). The odd-cycle cases C2 and C3 wait for steals and placement updates.
    * - DR2
      - A 9,018-byte in-order segment is placed cut-through, its early bursts return OKAY, an ACK or

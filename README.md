@@ -60,6 +60,8 @@ come with the machine image.
 - Connection lookup: two ways of 2,048 two-slot buckets, four-entry stash, 16-entry recent-connection cache,
   one lookup every two cycles.
 - Dispatch of every received frame to the connection pipeline, the pass-through ring or a counted drop.
+- Connection pipeline core: 512-bit SECDED state, one event every two cycles with forwarding, header
+  prediction with PAWS, ACK requests, exceptions behind credits, quarantine and the four commands.
 - ACK generator with header templates, timestamps, up to three SACK blocks and hardware checksums.
 - Egress with class priority, padding and FCS, and the AXI4 manager.
 - APB registers, interrupts and global counters for the units above.
@@ -120,3 +122,7 @@ Behaviour that users should know:
 - The 1/16 layout configurations limit frames to 768 bytes at the receive ports and 764 bytes at egress,
   because their FIFOs are smaller than a maximum frame.
 - Two mutants are waived as equivalent (`dv/mutant_waivers.txt`).
+- Counter wrap at 2^32 is not tested, because it needs about 614 M cycles.
+- The independent connection testbench leaves out cases its note does not predict: whether a refused
+  command writes back, the corrected-error pulse on a quarantined connection, a double-bit error first found
+  by a command, and the state that retrieve returns for a quarantined connection.

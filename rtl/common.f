@@ -1,6 +1,7 @@
 rtl/common/flt_pkg.sv
 rtl/common/flt_ram_sp.sv
 rtl/common/flt_ram_1r1w.sv
+rtl/common/flt_ecc_decode.sv
 rtl/common/flt_ram_ecc_sp.sv
 rtl/common/flt_ram_ecc_1r1w.sv
 rtl/common/flt_fifo.sv

@@ -22,7 +22,6 @@ module flt_ram_ecc_1r1w #(
   logic                 [LANES*CodeBits-1:0] write_code;
   logic                 [LANES*CodeBits-1:0] read_code;
   logic                                      read_pending;
-  flt_pkg::ecc_result_t                      decoded      [LANES];
 
   // ENCODE
   always_comb begin
@@ -44,36 +43,27 @@ module flt_ram_ecc_1r1w #(
       .wr_data_i(write_code)
   );
 
-  // DECODE
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      decoded[lane] = flt_pkg::ecc_decode(read_code[lane*CodeBits+:CodeBits]);
-    end
-  end
-
+  // READ STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_pending    <= 1'b0;
-      rd_valid_o      <= 1'b0;
-      corrected_o     <= '0;
-      uncorrectable_o <= '0;
     end else begin
       read_pending <= rd_en_i;
-      rd_valid_o   <= read_pending;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        corrected_o[lane]     <= read_pending && decoded[lane].corrected;
-        uncorrectable_o[lane] <= read_pending && decoded[lane].uncorrectable;
-      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_pending) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        rd_data_o[lane*DataBits+:DataBits] <= decoded[lane].data;
-      end
-    end
-  end
+  flt_ecc_decode #(
+      .LANES(LANES)
+  ) u_decode (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_i         (read_pending),
+      .code_i         (read_code),
+      .data_o         (rd_data_o),
+      .valid_o        (rd_valid_o),
+      .corrected_o    (corrected_o),
+      .uncorrectable_o(uncorrectable_o)
+  );
 
 `ifndef SYNTHESIS
   // FAULT INJECTION
@@ -81,20 +71,6 @@ module flt_ram_ecc_1r1w #(
   task automatic flip_bit(int unsigned addr, int unsigned bit_index);
     u_ram.flip_bit(addr, bit_index);
   endtask
-
-  // ASSERTIONS
-  a_known_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(rd_valid_o))
-  else $error("flt_ram_ecc_1r1w: rd_valid_o unknown");
-
-  a_flags_only_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !rd_valid_o |-> corrected_o == '0 && uncorrectable_o == '0)
-  else $error("flt_ram_ecc_1r1w: error flag without a read");
-
-  a_flags_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (corrected_o & uncorrectable_o) == '0)
-  else $error("flt_ram_ecc_1r1w: lane both corrected and uncorrectable");
 `endif
 
 endmodule

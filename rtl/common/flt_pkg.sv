@@ -386,12 +386,11 @@ package flt_pkg;
   } ack_req_t;
 
   // HOST RINGS
+  // Base and log2 of the entry count, as configured
   typedef struct packed {
     logic [AxiAddrBits-1:0] base;
-    logic [4:0]             log2_entries;  // or log2 bytes for byte rings
-    logic [31:0]            producer;
-    logic [31:0]            consumer;
-  } ring_ptr_t;
+    logic [4:0]             log2_entries;
+  } ring_cfg_t;
 
   // AXI
   typedef enum logic [1:0] {
@@ -439,6 +438,97 @@ package flt_pkg;
     axi_resp_e              resp;
     logic [AxiDataBits-1:0] data;
   } axi_rd_rsp_t;
+
+  // PLACEMENT PORTS
+  // Header-phase event of an offloaded TCP frame, for speculative placement.
+  // The buffer is the one the ingress writer opened for the frame.
+  typedef struct packed {
+    conn_ref_t  conn;
+    port_t      port;
+    buf_ref_t   buffer;
+    seq_t       seq;
+    logic [7:0] payload_offset;  // first payload byte in the frame
+    frame_len_t payload_len;
+    logic       plain;           // ACK set, no SYN, RST, FIN or URG
+  } place_spec_t;
+
+  // Ingress writer progress: the port's current frame is readable up to bytes
+  typedef struct packed {
+    port_t      port;
+    buf_num_t   buffer;
+    frame_len_t bytes;  // bytes of the frame now in the banks
+    logic       last;   // frame ended, whole or cut short
+  } buf_progress_t;
+
+  // One ring-data write burst, from placement control to the data mover
+  localparam int unsigned PlaceEntryBits = 5;  // outstanding bursts, 32
+  localparam int unsigned PlaceBurstBytes = 512;
+
+  typedef struct packed {
+    logic [PlaceEntryBits-1:0] entry;         // outstanding-table entry
+    conn_ref_t                 conn;
+    port_t                     port;          // ingress port, for the progress wait
+    buf_num_t                  buffer;
+    frame_len_t                src_offset;    // first byte in the buffer
+    logic [AxiAddrBits-1:0]    addr;          // host address of the first byte
+    logic [9:0]                bytes;         // 1 to 512, no 4 KiB or ring-end crossing
+    logic                      wait_data;     // frame may still be arriving
+    logic                      digest;        // fold the bytes into CRC-32C
+    logic                      digest_chain;  // start from the last digest burst's end state
+    logic [31:0]               digest_state;  // start state when not chained
+  } place_burst_t;
+
+  typedef struct packed {
+    logic [PlaceEntryBits-1:0] entry;
+    axi_resp_e                 resp;
+    logic                      read_error;    // uncorrectable row, its beats not written
+    logic [31:0]               digest_state;  // CRC-32C state after the burst
+  } place_burst_rsp_t;
+
+  // Receive completion record, as flt_place asks for it
+  typedef struct packed {
+    conn_ref_t  conn;
+    logic [3:0] flags;        // [0] ERROR, [1] DIGEST0, [2] DIGEST1, [3] DIGEST_LATE
+    seq_t       confirmed;
+    seq_t       snd_una;
+    logic [31:0] digest0;
+    seq_t       digest0_end;
+    logic [31:0] digest1;
+    seq_t       digest1_end;
+  } rx_cmpl_t;
+
+  // Placement context commands from the command queue
+  typedef enum logic [1:0] {
+    PCTX_INSTALL = 2'd0,
+    PCTX_REMOVE  = 2'd1,  // retrieve or abort: drop jobs, wait for old writes
+    PCTX_DIGEST  = 2'd2   // replace the digest ranges
+  } place_ctx_op_e;
+
+  typedef struct packed {
+    place_ctx_op_e          op;
+    conn_ref_t              conn;          // generation after the command
+    logic [AxiAddrBits-1:0] ring_base;
+    logic [4:0]             ring_log2;     // log2 ring bytes, 12 to 30
+    seq_t                   irs;
+    seq_t                   rcv_nxt;
+    seq_t                   credit;        // host has consumed the ring up to here
+    seq_t                   snd_una;
+    logic [1:0]             digest_valid;
+    seq_t [1:0]             digest_start;
+    seq_t [1:0]             digest_end;
+  } place_ctx_cmd_t;
+
+  typedef struct packed {
+    place_ctx_op_e op;
+    conn_id_t      id;
+    seq_t          confirmed;  // confirmed receive sequence after the command
+  } place_ctx_rsp_t;
+
+  // Doorbell write of one connection (SEND_TAIL or RX_CREDIT)
+  typedef struct packed {
+    conn_id_t id;
+    seq_t     value;
+  } doorbell_t;
 
   // EGRESS PORTS
   // Largest frame the egress accepts, without FCS, and its beats with FCS

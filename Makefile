@@ -33,7 +33,8 @@ lint-%:
 test:
 	scripts/run_tests.sh $(JOBS) $(UNIT_DIRS)
 
-test-%:
+# Phony targets skip implicit rules, so each testbench gets a static pattern rule
+$(addprefix test-,$(notdir $(UNIT_DIRS))): test-%:
 	scripts/unit_test.sh dv/unit/$*
 
 # ELABORATION

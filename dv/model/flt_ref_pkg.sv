@@ -797,4 +797,403 @@ package flt_ref_pkg;
     endfunction
   endclass
 
+  // RECEIVE STREAM MODEL
+  // Transaction-level view of one offloaded connection as the peer sees it:
+  // what each segment does to rcv_nxt, the islands and the counters, and which
+  // ACK it owes. Segments are applied in the order they reach the MAC port.
+  localparam int unsigned RxIslands = 4;
+
+  typedef enum int unsigned {
+    RX_CHECK_OK,
+    RX_CHECK_MAC,
+    RX_CHECK_FCS,
+    RX_CHECK_LENGTH,
+    RX_CHECK_IP,
+    RX_CHECK_L4
+  } rx_check_e;  // first failing check, in counting order
+
+  typedef enum int unsigned {
+    RX_ACCEPTED,       // new bytes at rcv_nxt
+    RX_HELD,           // new bytes held in an island
+    RX_DUPLICATE,      // no byte that is not already received or held
+    RX_OUT_OF_WINDOW,  // ends past the receive window
+    RX_OOO_DROP,       // would need a fifth island
+    RX_REJECTED,       // failed a frame check
+    RX_PAWS,
+    RX_STOPPED,        // after FIN, RST or a placement pause
+    RX_EXCEPTION,
+    RX_EXC_DROP,       // exception without a credit
+    RX_PURE_ACK
+  } rx_result_e;
+
+  typedef enum int unsigned {
+    RX_ACK_NONE,
+    RX_ACK_DELAYED,
+    RX_ACK_IMMEDIATE
+  } rx_ack_e;
+
+  typedef enum int unsigned {
+    RX_EXC_NONE = 0,
+    RX_EXC_RST = 1,
+    RX_EXC_FIN = 2,
+    RX_EXC_SYN = 3,
+    RX_EXC_URG = 4,
+    RX_EXC_UNCLASSIFIED = 5
+  } rx_exc_e;  // exception ring reason codes
+
+  localparam logic [7:0] RxFlagFin = 8'h01;
+  localparam logic [7:0] RxFlagSyn = 8'h02;
+  localparam logic [7:0] RxFlagRst = 8'h04;
+  localparam logic [7:0] RxFlagPsh = 8'h08;
+  localparam logic [7:0] RxFlagAck = 8'h10;
+  localparam logic [7:0] RxFlagUrg = 8'h20;
+
+  typedef struct {
+    logic [31:0] seq;
+    int unsigned payload_len;
+    logic [7:0]  flags;
+    bit          ts_valid;
+    logic [31:0] ts_val;
+    rx_check_e   check;
+  } rx_segment_t;
+
+  typedef struct {
+    rx_result_e  result;
+    rx_exc_e     reason;
+    rx_ack_e     ack;
+    logic [31:0] ack_number;  // rcv_nxt after the segment
+    logic [15:0] window;      // window field of that ACK
+    logic [31:0] new_start;   // first byte not received before, to the segment end
+    logic [31:0] new_end;
+  } rx_outcome_t;
+
+  // Global counters (by name) and per-connection counters 0, 1, 2 and 7
+  typedef struct {
+    int unsigned rx_frames;
+    int unsigned rx_mac_error;
+    int unsigned rx_bad_fcs;
+    int unsigned rx_bad_length;
+    int unsigned rx_bad_ip_csum;
+    int unsigned rx_bad_l4_csum;
+    int unsigned ooo_drop;
+    int unsigned exc_drop;
+    int unsigned conn_segments;
+    int unsigned conn_payload_bytes;
+    int unsigned conn_dropped;
+    int unsigned conn_ooo_held;
+  } rx_counts_t;
+
+  typedef struct {
+    logic [31:0] start;
+    logic [31:0] stop;
+  } rx_range_t;
+
+  // Window field for a right edge, saturated, zero when the edge is behind
+  function automatic logic [15:0] rx_window(logic [31:0] limit, logic [31:0] ack,
+                                            logic [3:0] scale);
+    logic [31:0] room;
+    room = limit - ack;
+    if ($signed(room) < 0) return '0;
+    room = room >> scale;
+    return (room > 32'hFFFF) ? 16'hFFFF : room[15:0];
+  endfunction
+
+  class rx_model;
+    // configuration from the connection block
+    logic [31:0] irs;
+    int unsigned ring_log2;
+    logic [3:0]  rcv_wscale;
+    int unsigned mss;
+    bit          ts_on;
+
+    // state
+    logic [31:0] rcv_nxt;
+    logic [31:0] rcv_limit;
+    logic [31:0] ts_recent;
+    logic [31:0] last_ack;
+    bit          ack_owed;
+    bit          fin_seen;
+    bit          rst_seen;
+    bit          paused;
+    rx_range_t   islands[$];       // ascending, disjoint, not touching
+    logic [31:0] confirmed;        // highest confirmed pointer reported so far
+    logic [31:0] last_edge;        // right edge of the last ACK seen
+    int          exc_credits;      // negative is unlimited
+    rx_counts_t  counts;
+
+    function new(logic [31:0] irs, logic [31:0] rcv_nxt, logic [31:0] credit,
+                 int unsigned ring_log2, logic [3:0] rcv_wscale, int unsigned mss, bit ts_on,
+                 logic [31:0] ts_recent);
+      this.irs = irs;
+      this.ring_log2 = ring_log2;
+      this.rcv_wscale = rcv_wscale;
+      this.mss = mss;
+      this.ts_on = ts_on;
+      this.rcv_nxt = rcv_nxt;
+      this.rcv_limit = credit + (32'd1 << ring_log2);
+      this.ts_recent = ts_recent;
+      this.last_ack = rcv_nxt;
+      this.ack_owed = 1'b0;
+      this.fin_seen = 1'b0;
+      this.rst_seen = 1'b0;
+      this.paused = 1'b0;
+      this.confirmed = rcv_nxt;
+      this.last_edge = this.rcv_limit;
+      this.exc_credits = -1;
+      this.counts = '{default: 0};
+    endfunction
+
+    // Ring offset of stream byte s
+    function int unsigned ring_offset(logic [31:0] seq);
+      logic [31:0] offset;
+      offset = seq - irs - 32'd1;
+      return int'(offset & ((32'd1 << ring_log2) - 1));
+    endfunction
+
+    function logic [15:0] window();
+      return rx_window(rcv_limit, rcv_nxt, rcv_wscale);
+    endfunction
+
+    // Stream byte already received in order or held
+    function bit received(logic [31:0] seq);
+      return seq_before(seq, rcv_nxt) || held(seq, seq + 32'd1);
+    endfunction
+
+    // Held bytes [start, stop) lie inside one island
+    function bit held(logic [31:0] start, logic [31:0] stop);
+      foreach (islands[i]) begin
+        if (!seq_before(start, islands[i].start) && !seq_after(stop, islands[i].stop)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void set_exception_credits(int credits);
+      exc_credits = credits;
+    endfunction
+
+    // Host receive credit; returns 1 when it opens a window that the last ACK
+    // showed as less than one MSS, so a window update is owed
+    function bit credit(logic [31:0] seq);
+      logic [31:0] limit;
+      bit owed;
+      limit = seq + (32'd1 << ring_log2);
+      if (!seq_after(limit, rcv_limit)) return 1'b0;
+      owed = seq_before(last_edge - rcv_nxt, 32'(mss)) &&
+             !seq_before(limit - rcv_nxt, 32'(mss));
+      rcv_limit = limit;
+      return owed && !stopped();
+    endfunction
+
+    // ACK seen on the wire; keeps its right edge for the window-update rule
+    function void ack_seen(logic [31:0] ack, logic [15:0] window);
+      last_edge = ack + (32'(window) << rcv_wscale);
+    endfunction
+
+    function bit stopped();
+      return fin_seen || rst_seen || paused;
+    endfunction
+
+    // Placement failure or read error: rcv_nxt back to the confirmed point
+    function void rollback(logic [31:0] seq, bit pause);
+      rcv_nxt = seq;
+      ack_owed = 1'b0;
+      if (pause) paused = 1'b1;
+      if (seq_before(seq, confirmed)) confirmed = seq;
+    endfunction
+
+    function void resume();
+      paused = 1'b0;
+    endfunction
+
+    // A completion or ACK may report this pointer: never behind the last one
+    // and never past the clean in-order bytes
+    function bit confirm(logic [31:0] seq);
+      if (seq_before(seq, confirmed) || seq_after(seq, rcv_nxt)) return 1'b0;
+      confirmed = seq;
+      return 1'b1;
+    endfunction
+
+    // Island insert of [start, stop); returns 0 when a fifth island is needed
+    protected function bit hold(logic [31:0] start, logic [31:0] stop);
+      rx_range_t merged[$];
+      rx_range_t range;
+      bit placed;
+      range.start = start;
+      range.stop = stop;
+      placed = 1'b0;
+      foreach (islands[i]) begin
+        if (seq_before(islands[i].stop, range.start)) begin
+          merged.push_back(islands[i]);
+        end else if (seq_before(range.stop, islands[i].start)) begin
+          if (!placed) merged.push_back(range);
+          placed = 1'b1;
+          merged.push_back(islands[i]);
+        end else begin
+          if (seq_before(islands[i].start, range.start)) range.start = islands[i].start;
+          if (seq_after(islands[i].stop, range.stop)) range.stop = islands[i].stop;
+        end
+      end
+      if (!placed) merged.push_back(range);
+      if (merged.size() > RxIslands) return 1'b0;
+      islands = merged;
+      return 1'b1;
+    endfunction
+
+    // First byte past [start, stop) that no island holds, scanning from start
+    protected function void uncovered(inout logic [31:0] start, input logic [31:0] stop);
+      foreach (islands[i]) begin
+        if (!seq_before(start, islands[i].start) && seq_before(start, islands[i].stop)) begin
+          start = seq_before(islands[i].stop, stop) ? islands[i].stop : stop;
+        end
+      end
+    endfunction
+
+    function rx_outcome_t segment(rx_segment_t seg);
+      rx_outcome_t out;
+      logic [31:0] stop;
+      logic [31:0] start;
+      bit full_size;
+      bit drained;
+
+      out.result = RX_DUPLICATE;
+      out.reason = RX_EXC_NONE;
+      out.ack = RX_ACK_NONE;
+      out.new_start = rcv_nxt;
+      out.new_end = rcv_nxt;
+      stop = seg.seq + 32'(seg.payload_len);
+      counts.rx_frames++;
+
+      // Frame checks, counted under the first that fails
+      unique case (seg.check)
+        RX_CHECK_MAC:    counts.rx_mac_error++;
+        RX_CHECK_FCS:    counts.rx_bad_fcs++;
+        RX_CHECK_LENGTH: counts.rx_bad_length++;
+        RX_CHECK_IP:     counts.rx_bad_ip_csum++;
+        RX_CHECK_L4:     counts.rx_bad_l4_csum++;
+        default: ;
+      endcase
+      if (seg.check inside {RX_CHECK_MAC, RX_CHECK_FCS, RX_CHECK_LENGTH}) begin
+        out.result = RX_REJECTED;
+        return finish(out);
+      end
+      counts.conn_segments++;
+      if (seg.check != RX_CHECK_OK) begin
+        out.result = RX_REJECTED;
+        counts.conn_dropped++;
+        return finish(out);
+      end
+
+      if (stopped()) begin
+        out.result = RX_STOPPED;
+        counts.conn_dropped++;
+        return finish(out);
+      end
+
+      // PAWS
+      if (ts_on && !(seg.flags & RxFlagRst) &&
+          (!seg.ts_valid || seq_before(seg.ts_val, ts_recent))) begin
+        out.result = RX_PAWS;
+        counts.conn_dropped++;
+        if (seg.ts_valid) out.ack = RX_ACK_IMMEDIATE;
+        return finish(out);
+      end
+
+      // Exceptions
+      if (seg.flags & (RxFlagRst | RxFlagSyn | RxFlagFin | RxFlagUrg)) begin
+        if (exc_credits == 0) begin
+          out.result = RX_EXC_DROP;
+          counts.exc_drop++;
+          counts.conn_dropped++;
+          return finish(out);
+        end
+        if (exc_credits > 0) exc_credits--;
+        out.result = RX_EXCEPTION;
+        if ((seg.flags & RxFlagRst) && seg.seq == rcv_nxt) begin
+          out.reason = RX_EXC_RST;
+          rst_seen = 1'b1;
+        end else if (seg.flags & RxFlagSyn) begin
+          out.reason = RX_EXC_SYN;
+        end else if ((seg.flags & RxFlagFin) && seg.seq == rcv_nxt) begin
+          out.reason = RX_EXC_FIN;
+          fin_seen = 1'b1;
+        end else if (seg.flags & RxFlagUrg) begin
+          out.reason = RX_EXC_URG;
+        end else begin
+          out.reason = RX_EXC_UNCLASSIFIED;
+        end
+        return finish(out);
+      end
+
+      if (seg.payload_len == 0) begin
+        out.result = RX_PURE_ACK;
+        if (ts_on && !seq_after(seg.seq, last_ack)) ts_recent = seg.ts_val;
+        return finish(out);
+      end
+
+      // Old, beyond the window, in order or out of order
+      if (!seq_after(stop, rcv_nxt)) begin
+        out.result = RX_DUPLICATE;
+        out.ack = RX_ACK_IMMEDIATE;
+        counts.conn_dropped++;
+      end else if (seq_after(stop, rcv_limit)) begin
+        out.result = RX_OUT_OF_WINDOW;
+        out.ack = RX_ACK_IMMEDIATE;
+        counts.conn_dropped++;
+      end else if (!seq_after(seg.seq, rcv_nxt)) begin
+        out.result = RX_ACCEPTED;
+        out.new_start = rcv_nxt;
+        out.new_end = stop;
+        counts.conn_payload_bytes += int'(stop - rcv_nxt);
+        rcv_nxt = stop;
+
+        // Drain islands that the new bytes reach
+        drained = 1'b0;
+        while (islands.size() != 0 && !seq_before(rcv_nxt, islands[0].start)) begin
+          if (seq_after(islands[0].stop, rcv_nxt)) rcv_nxt = islands[0].stop;
+          void'(islands.pop_front());
+          drained = 1'b1;
+        end
+        if (ts_on && !seq_after(seg.seq, last_ack)) ts_recent = seg.ts_val;
+
+        full_size = seg.payload_len >= mss;
+        if ((seg.flags & RxFlagPsh) || (full_size && ack_owed) || drained) begin
+          out.ack = RX_ACK_IMMEDIATE;
+        end else begin
+          out.ack = RX_ACK_DELAYED;
+          if (full_size) ack_owed = 1'b1;
+        end
+      end else begin
+        start = seg.seq;
+        uncovered(start, stop);
+        if (start == stop) begin
+          out.result = RX_DUPLICATE;
+          counts.conn_dropped++;
+        end else if (hold(seg.seq, stop)) begin
+          out.result = RX_HELD;
+          out.new_start = start;
+          out.new_end = stop;
+          counts.conn_ooo_held++;
+          counts.conn_payload_bytes += int'(stop - start);
+        end else begin
+          out.result = RX_OOO_DROP;
+          counts.ooo_drop++;
+          counts.conn_dropped++;
+        end
+        out.ack = RX_ACK_IMMEDIATE;
+      end
+      return finish(out);
+    endfunction
+
+    // Every immediate ACK clears ack_owed and moves Last.ACK.sent
+    protected function rx_outcome_t finish(rx_outcome_t out);
+      if (out.ack == RX_ACK_IMMEDIATE) begin
+        ack_owed = 1'b0;
+        last_ack = rcv_nxt;
+      end
+      out.ack_number = rcv_nxt;
+      out.window = window();
+      return out;
+    endfunction
+  endclass
+
 endpackage

@@ -1,0 +1,1234 @@
+package flt_peer_pkg;
+  import flt_frame_pkg::*;
+  import flt_ref_pkg::*;
+
+  // FAULTS
+  typedef enum int unsigned {
+    PEER_FAULT_NONE,
+    PEER_FAULT_DROP,          // never sent
+    PEER_FAULT_DUPLICATE,     // sent twice in a row
+    PEER_FAULT_REORDER,       // sent after the next frame
+    PEER_FAULT_TRUNCATE,      // cut inside the datagram, FCS over the cut frame
+    PEER_FAULT_BAD_FCS,
+    PEER_FAULT_BAD_IP_CSUM,   // IPv4 only, a TCP checksum fault on IPv6
+    PEER_FAULT_BAD_TCP_CSUM,
+    PEER_FAULT_PAYLOAD_BIT,   // one payload bit flipped, checksum and FCS recomputed
+    PEER_FAULT_MAC_ERROR,     // tuser on the last beat
+    PEER_FAULT_COUNT
+  } peer_fault_e;
+
+  typedef enum int unsigned {
+    PEER_PSH_NEVER,
+    PEER_PSH_LAST,            // on the segment that ends the bytes written so far
+    PEER_PSH_EVERY,
+    PEER_PSH_RANDOM
+  } peer_psh_e;
+
+  // CONFIGURATION
+  // remote is the peer, local is the engine, as in the connection block
+  typedef struct {
+    int unsigned  port;
+    logic [47:0]  peer_mac;
+    logic [47:0]  local_mac;
+    int unsigned  vlan_count;        // 0 to 2
+    logic [15:0]  outer_tpid;
+    logic [15:0]  outer_tci;
+    logic [15:0]  inner_tpid;
+    logic [15:0]  inner_tci;
+    bit           ipv6;
+    logic [127:0] remote_addr;       // IPv4 in [31:0]
+    logic [127:0] local_addr;
+    logic [15:0]  remote_port;
+    logic [15:0]  local_port;
+    logic [7:0]   hop_limit;
+    logic [7:0]   traffic_class;
+    logic [19:0]  flow_label;
+    logic [31:0]  irs;               // peer's initial sequence
+    logic [31:0]  iss;               // engine's initial sequence
+    int unsigned  mss;               // full-sized payload, both directions
+    logic [3:0]   snd_wscale;        // peer's window scale
+    logic [3:0]   rcv_wscale;        // engine's window scale
+    bit           ts_on;
+    bit           sack_ok;
+    logic [31:0]  peer_window;       // bytes, a multiple of 1 << snd_wscale
+    logic [31:0]  peer_ts_start;     // peer's first TSval, also the block's TS.Recent
+    logic [31:0]  ts_offset;         // engine's local timestamp offset
+    logic [63:0]  rcv_ring_base;
+    int unsigned  rcv_ring_log2;     // 12 to 30
+    logic [63:0]  snd_ring_base;
+    int unsigned  snd_ring_log2;
+    int unsigned  stream_seed;
+  } peer_cfg_t;
+
+  // Segment sizes and flags of new data
+  typedef struct {
+    int unsigned min_frame;          // wire bytes with FCS, 64 to 9,018 (9,026 with two tags)
+    int unsigned max_frame;
+    int unsigned full_percent;       // share of segments sent at exactly MSS
+    peer_psh_e   psh;
+    int unsigned psh_percent;        // for PEER_PSH_RANDOM
+  } peer_shape_t;
+
+  typedef struct {
+    longint unsigned rto_cycles;     // resend from the last ACK after this long without progress
+    longint unsigned ack_cycles;     // an immediate ACK is late after this long, 0 checks it at the end only
+    longint unsigned ts_cycles;      // cycles per engine timestamp unit (TICK_CYCLES x TS_DIV)
+    longint unsigned peer_ts_cycles; // cycles per peer timestamp unit
+  } peer_timing_t;
+
+  // Connection block fields, as the host writes them for INSTALL
+  typedef struct {
+    logic [127:0] remote_addr;       // network order in the block
+    logic [127:0] local_addr;
+    logic [15:0]  remote_port;
+    logic [15:0]  local_port;
+    logic [7:0]   mac_port;
+    logic [7:0]   flags;             // [0] IPv6, [1] timestamps, [2] SACK permitted, [4:3] tags
+    logic [15:0]  outer_tci;
+    logic [47:0]  peer_mac;
+    logic [47:0]  local_mac;
+    logic [15:0]  outer_tpid;
+    logic [15:0]  inner_tpid;
+    logic [15:0]  inner_tci;
+    logic [7:0]   hop_limit;
+    logic [7:0]   traffic_class;
+    logic [31:0]  flow_label;
+    logic [31:0]  irs;
+    logic [31:0]  iss;
+    logic [31:0]  rcv_nxt;
+    logic [31:0]  snd_una;
+    logic [31:0]  snd_nxt;
+    logic [31:0]  snd_wnd;
+    logic [7:0]   snd_wscale;
+    logic [7:0]   rcv_wscale;
+    logic [15:0]  mss;
+    logic [31:0]  ts_recent;
+    logic [31:0]  ts_offset;
+    logic [31:0]  cwnd;
+    logic [31:0]  ssthresh;
+    logic [63:0]  rcv_ring_base;
+    logic [7:0]   rcv_ring_log2;
+    logic [63:0]  snd_ring_base;
+    logic [7:0]   snd_ring_log2;
+    logic [31:0]  send_tail;
+    logic [31:0]  rcv_credit;
+    logic [31:0]  digest_start[2];
+    logic [31:0]  digest_end[2];
+    logic [7:0]   digest_flags;
+  } peer_block_t;
+
+  localparam int unsigned PeerBlockBytes = 256;
+
+  // Fields of one egress frame and the result of every check on it
+  typedef struct {
+    bit          tcp;                // Ethernet, tags, IP and TCP headers all present
+    int unsigned port;
+    int unsigned vlan_count;
+    logic [15:0] tpid[2];
+    logic [15:0] tci[2];
+    logic [47:0] dst_mac;
+    logic [47:0] src_mac;
+    bit          ipv6;
+    logic [127:0] src_addr;
+    logic [127:0] dst_addr;
+    logic [7:0]  hop_limit;
+    logic [7:0]  traffic_class;
+    logic [19:0] flow_label;
+    logic [15:0] ip_flags;           // IPv4 flags and fragment offset
+    logic [15:0] src_port;
+    logic [15:0] dst_port;
+    logic [31:0] seq;
+    logic [31:0] ack;
+    int unsigned data_offset;
+    logic [7:0]  flags;
+    logic [15:0] window;
+    logic [15:0] urgent;
+    int unsigned payload_offset;
+    int unsigned payload_len;
+    bit          ts_valid;
+    logic [31:0] ts_val;
+    logic [31:0] ts_ecr;
+    int unsigned sack_count;
+    logic [31:0] sack_left[4];
+    logic [31:0] sack_right[4];
+    bit          option_error;       // bad length, an end-of-list byte, or an option ackgen never sends
+    bit          fcs_ok;
+    bit          ip_csum_ok;         // always set for IPv6
+    bit          tcp_csum_ok;
+    bit          length_ok;          // IP length inside the frame, frame at least 64 bytes
+  } peer_egress_t;
+
+  // BLOCK IMAGE
+  function automatic void peer_image_le(ref bytes_t image, input int unsigned offset,
+                                   input logic [63:0] value, input int unsigned count);
+    for (int unsigned i = 0; i < count; i++) image[offset+i] = value[8*i+:8];
+  endfunction
+
+  function automatic void peer_image_be(ref bytes_t image, input int unsigned offset,
+                                   input logic [127:0] value, input int unsigned count);
+    for (int unsigned i = 0; i < count; i++) image[offset+i] = value[8*(count-1-i)+:8];
+  endfunction
+
+  // Addresses are in network order, every other multi-byte field little-endian.
+  function automatic bytes_t peer_block_image(peer_block_t block);
+    bytes_t image;
+    image = {};
+    repeat (PeerBlockBytes) image.push_back(8'h00);
+    if (block.flags[0]) begin
+      peer_image_be(image, 0, block.remote_addr, 16);
+      peer_image_be(image, 16, block.local_addr, 16);
+    end else begin
+      peer_image_be(image, 0, block.remote_addr[31:0], 4);
+      peer_image_be(image, 16, block.local_addr[31:0], 4);
+    end
+    peer_image_le(image, 32, 64'(block.remote_port), 2);
+    peer_image_le(image, 34, 64'(block.local_port), 2);
+    image[36] = block.mac_port;
+    image[37] = block.flags;
+    peer_image_le(image, 38, 64'(block.outer_tci), 2);
+    peer_image_be(image, 40, 128'(block.peer_mac), 6);
+    peer_image_be(image, 46, 128'(block.local_mac), 6);
+    peer_image_le(image, 52, 64'(block.outer_tpid), 2);
+    peer_image_le(image, 54, 64'(block.inner_tpid), 2);
+    peer_image_le(image, 56, 64'(block.inner_tci), 2);
+    image[58] = block.hop_limit;
+    image[59] = block.traffic_class;
+    peer_image_le(image, 60, 64'(block.flow_label), 4);
+    peer_image_le(image, 64, 64'(block.irs), 4);
+    peer_image_le(image, 68, 64'(block.iss), 4);
+    peer_image_le(image, 72, 64'(block.rcv_nxt), 4);
+    peer_image_le(image, 76, 64'(block.snd_una), 4);
+    peer_image_le(image, 80, 64'(block.snd_nxt), 4);
+    peer_image_le(image, 84, 64'(block.snd_wnd), 4);
+    image[88] = block.snd_wscale;
+    image[89] = block.rcv_wscale;
+    peer_image_le(image, 90, 64'(block.mss), 2);
+    peer_image_le(image, 92, 64'(block.ts_recent), 4);
+    peer_image_le(image, 96, 64'(block.ts_offset), 4);
+    peer_image_le(image, 100, 64'(block.cwnd), 4);
+    peer_image_le(image, 104, 64'(block.ssthresh), 4);
+    peer_image_le(image, 112, block.rcv_ring_base, 8);
+    image[120] = block.rcv_ring_log2;
+    peer_image_le(image, 128, block.snd_ring_base, 8);
+    image[136] = block.snd_ring_log2;
+    peer_image_le(image, 140, 64'(block.send_tail), 4);
+    peer_image_le(image, 144, 64'(block.rcv_credit), 4);
+    peer_image_le(image, 160, 64'(block.digest_start[0]), 4);
+    peer_image_le(image, 164, 64'(block.digest_end[0]), 4);
+    peer_image_le(image, 168, 64'(block.digest_start[1]), 4);
+    peer_image_le(image, 172, 64'(block.digest_end[1]), 4);
+    image[176] = block.digest_flags;
+    return image;
+  endfunction
+
+  // CHECKSUM HELPERS
+  function automatic logic [31:0] peer_pseudo_sum(bit ipv6, logic [127:0] src, logic [127:0] dst,
+                                             int unsigned tcp_length);
+    logic [31:0] sum;
+    sum = 0;
+    if (ipv6) begin
+      for (int i = 7; i >= 0; i--) sum = add_word(sum, src[16*i+:16]);
+      for (int i = 7; i >= 0; i--) sum = add_word(sum, dst[16*i+:16]);
+      sum = add_word(sum, 16'(tcp_length >> 16));
+      sum = add_word(sum, 16'(tcp_length));
+    end else begin
+      sum = add_word(sum, src[31:16]);
+      sum = add_word(sum, src[15:0]);
+      sum = add_word(sum, dst[31:16]);
+      sum = add_word(sum, dst[15:0]);
+      sum = add_word(sum, 16'(tcp_length));
+    end
+    return add_word(sum, 16'd6);
+  endfunction
+
+  // Sum over [start, stop) with the checksum folded in; all ones when it is right
+  function automatic bit peer_csum_right(const ref bytes_t data, input int unsigned start,
+                                    input int unsigned stop, input logic [31:0] initial_sum);
+    return fold_invert(sum16(data, start, stop, initial_sum)) == 16'h0000;
+  endfunction
+
+  function automatic void peer_append_fcs(ref bytes_t data);
+    logic [31:0] fcs;
+    fcs = flt_frame_pkg::crc32(data, data.size());
+    for (int k = 0; k < 4; k++) data.push_back(fcs[8*k+:8]);
+  endfunction
+
+  function automatic bit peer_fcs_right(const ref bytes_t data);
+    int unsigned length;
+    length = data.size();
+    if (length < 5) return 1'b0;
+    return flt_frame_pkg::crc32(data, length - 4) ==
+        {data[length-1], data[length-2], data[length-3], data[length-4]};
+  endfunction
+
+  function automatic logic [31:0] peer_get32(const ref bytes_t data, input int unsigned offset);
+    return {data[offset], data[offset+1], data[offset+2], data[offset+3]};
+  endfunction
+
+  function automatic logic [15:0] peer_get16(const ref bytes_t data, input int unsigned offset);
+    return {data[offset], data[offset+1]};
+  endfunction
+
+  // EGRESS PARSER
+  // Parses a frame as captured from m_tx, FCS included. Tags are recognized by
+  // TPID 0x8100, 0x88A8 or 0x9100.
+  function automatic void peer_parse_egress(const ref bytes_t frame, input int unsigned port,
+                                            output peer_egress_t info);
+    int unsigned limit;
+    int unsigned l3;
+    int unsigned l4;
+    int unsigned ip_len;
+    int unsigned datagram_end;
+    int unsigned option;
+    int unsigned stop;
+    logic [15:0] ethertype;
+    logic [7:0] kind;
+    int unsigned length;
+
+    info = '{default: '0};
+    info.port = port;
+    info.ip_csum_ok = 1'b1;
+    if (frame.size() < 18) return;
+    limit = frame.size() - 4;
+    info.fcs_ok = peer_fcs_right(frame);
+
+    // L2
+    for (int i = 0; i < 6; i++) begin
+      info.dst_mac = {info.dst_mac[39:0], frame[i]};
+      info.src_mac = {info.src_mac[39:0], frame[6+i]};
+    end
+    l3 = 14;
+    ethertype = peer_get16(frame, 12);
+    while (ethertype inside {16'h8100, 16'h88A8, 16'h9100} && info.vlan_count < 2 &&
+           l3 + 4 <= limit) begin
+      info.tpid[info.vlan_count] = ethertype;
+      info.tci[info.vlan_count] = peer_get16(frame, l3);
+      info.vlan_count++;
+      ethertype = peer_get16(frame, l3 + 2);
+      l3 += 4;
+    end
+
+    // L3
+    if (ethertype == 16'h0800) begin
+      if (l3 + 20 > limit || frame[l3][7:4] != 4'd4 || frame[l3][3:0] < 4'd5) return;
+      l4 = l3 + 4 * int'(frame[l3][3:0]);
+      if (l4 > limit) return;
+      ip_len = int'(peer_get16(frame, l3 + 2));
+      info.traffic_class = frame[l3+1];
+      info.ip_flags = peer_get16(frame, l3 + 6);
+      info.hop_limit = frame[l3+8];
+      info.src_addr = 128'(peer_get32(frame, l3 + 12));
+      info.dst_addr = 128'(peer_get32(frame, l3 + 16));
+      info.ip_csum_ok = peer_csum_right(frame, l3, l4, 0);
+      if (frame[l3+9] != 8'd6 || info.ip_flags[13:0] != 0) return;
+    end else if (ethertype == 16'h86DD) begin
+      if (l3 + 40 > limit || frame[l3][7:4] != 4'd6) return;
+      l4 = l3 + 40;
+      ip_len = 40 + int'(peer_get16(frame, l3 + 4));
+      info.ipv6 = 1'b1;
+      info.traffic_class = {frame[l3][3:0], frame[l3+1][7:4]};
+      info.flow_label = {frame[l3+1][3:0], frame[l3+2], frame[l3+3]};
+      info.hop_limit = frame[l3+7];
+      for (int i = 0; i < 16; i++) begin
+        info.src_addr = {info.src_addr[119:0], frame[l3+8+i]};
+        info.dst_addr = {info.dst_addr[119:0], frame[l3+24+i]};
+      end
+      if (frame[l3+6] != 8'd6) return;
+    end else begin
+      return;
+    end
+    datagram_end = l3 + ip_len;
+    info.length_ok = frame.size() >= 64 && datagram_end <= limit && l4 + 20 <= datagram_end;
+    if (!info.length_ok || l4 + 20 > limit) return;
+
+    // TCP
+    info.src_port = peer_get16(frame, l4);
+    info.dst_port = peer_get16(frame, l4 + 2);
+    info.seq = peer_get32(frame, l4 + 4);
+    info.ack = peer_get32(frame, l4 + 8);
+    info.data_offset = int'(frame[l4+12][7:4]);
+    info.flags = frame[l4+13];
+    info.window = peer_get16(frame, l4 + 14);
+    info.urgent = peer_get16(frame, l4 + 18);
+    if (info.data_offset < 5 || l4 + 4 * info.data_offset > datagram_end) return;
+    info.tcp = 1'b1;
+    info.payload_offset = l4 + 4 * info.data_offset;
+    info.payload_len = datagram_end - info.payload_offset;
+    info.tcp_csum_ok = peer_csum_right(frame, l4, datagram_end,
+                                  peer_pseudo_sum(info.ipv6, info.src_addr, info.dst_addr,
+                                             datagram_end - l4));
+
+    // Options: only NOP, timestamps and SACK are expected
+    option = l4 + 20;
+    stop = info.payload_offset;
+    while (option < stop) begin
+      kind = frame[option];
+      if (kind == 8'd1) begin
+        option++;
+        continue;
+      end
+      if (kind == 8'd0 || option + 1 >= stop) begin
+        info.option_error = 1'b1;
+        break;
+      end
+      length = int'(frame[option+1]);
+      if (length < 2 || option + length > stop) begin
+        info.option_error = 1'b1;
+        break;
+      end
+      if (kind == 8'd8 && length == 10 && !info.ts_valid) begin
+        info.ts_valid = 1'b1;
+        info.ts_val = peer_get32(frame, option + 2);
+        info.ts_ecr = peer_get32(frame, option + 6);
+      end else if (kind == 8'd5 && length >= 10 && (length - 2) % 8 == 0 && length <= 34 &&
+                   info.sack_count == 0) begin
+        info.sack_count = (length - 2) / 8;
+        for (int unsigned b = 0; b < info.sack_count; b++) begin
+          info.sack_left[b] = peer_get32(frame, option + 2 + 8 * b);
+          info.sack_right[b] = peer_get32(frame, option + 6 + 8 * b);
+        end
+      end else begin
+        info.option_error = 1'b1;
+      end
+      option += length;
+    end
+  endfunction
+
+  // ONE FRAME OF THE PEER
+  class peer_frame;
+    bytes_t      data;               // as driven on s_rx_tdata, FCS included
+    bit          mac_error;          // drive tuser on the last beat
+    int unsigned port;
+    int unsigned id;                 // per peer, in emission order
+    peer_fault_e fault;
+    logic [31:0] seq;
+    int unsigned payload_len;
+    logic [7:0]  flags;
+    logic [31:0] ts_val;
+    bit          retransmit;
+    rx_outcome_t outcome;            // what the reference model expects of it
+    int unsigned l3_offset;
+    int unsigned l4_offset;
+    int unsigned payload_offset;
+    bit          flipped;            // a payload bit was flipped at flip_seq
+    logic [31:0] flip_seq;
+    logic [7:0]  flip_value;
+
+    function peer_frame copy();
+      peer_frame twin;
+      twin = new this;
+      return twin;
+    endfunction
+  endclass
+
+  // PEER ENDPOINT
+  class flt_peer;
+    typedef struct {
+      logic [31:0]     number;       // ACK number, or right edge for a window update
+      bit              window;
+      longint unsigned deadline;
+      bit              reported;
+    } owed_t;
+
+    string        name;
+    peer_cfg_t    cfg;
+    peer_shape_t  shape;
+    peer_timing_t timing;
+    rx_model      model;
+    int unsigned  errors;
+    bit           quiet;             // keep messages in the log instead of printing them
+    string        messages[$];
+
+    // statistics
+    int unsigned  frames_sent;
+    int unsigned  resends;
+    int unsigned  acks_seen;
+    int unsigned  faults[PEER_FAULT_COUNT];
+
+    // send side
+    logic [31:0]  written_end;
+    logic [31:0]  snd_una;
+    logic [31:0]  snd_nxt;
+    logic [31:0]  snd_max;
+    logic [31:0]  send_edge;         // right edge of the engine's window
+    logic [31:0]  peer_ack;          // ACK field of the peer's segments
+    logic [31:0]  echo;              // TSecr of the peer's segments
+    logic [15:0]  ip_id;
+    longint unsigned progress_cycle;
+    longint unsigned now;
+    int unsigned  fault_rate[PEER_FAULT_COUNT];
+    peer_fault_e  forced[$];
+    logic [7:0]   controls[$];
+    peer_frame    pending[$];
+    peer_frame    held;
+    logic [7:0]   overrides[int unsigned];
+    int unsigned  next_id;
+
+    // egress checks
+    bit           any_ack;
+    logic [31:0]  last_ack;
+    logic [31:0]  last_ts_val;
+    logic [31:0]  engine_next;       // engine's snd_nxt as its segments show it
+    logic [31:0]  limits[$];         // right edges the window may still be computed from
+    logic [31:0]  echoes[$];         // TS.Recent values a TSecr may still carry
+    owed_t        owed[$];
+
+    function new(peer_cfg_t cfg, string name = "peer");
+      this.cfg = cfg;
+      this.name = name;
+      shape = '{min_frame: 64, max_frame: 1518, full_percent: 50, psh: PEER_PSH_LAST,
+                psh_percent: 10};
+      timing = '{rto_cycles: 20000, ack_cycles: 0, ts_cycles: 533000, peer_ts_cycles: 533};
+      model = new(cfg.irs, cfg.irs + 32'd1, cfg.irs + 32'd1, cfg.rcv_ring_log2, cfg.rcv_wscale,
+                  cfg.mss, cfg.ts_on, cfg.peer_ts_start);
+      errors = 0;
+      quiet = 1'b0;
+      frames_sent = 0;
+      resends = 0;
+      acks_seen = 0;
+      foreach (faults[f]) faults[f] = 0;
+      foreach (fault_rate[f]) fault_rate[f] = 0;
+      written_end = cfg.irs + 32'd1;
+      snd_una = written_end;
+      snd_nxt = written_end;
+      snd_max = written_end;
+      send_edge = model.rcv_limit;
+      peer_ack = cfg.iss + 32'd1;
+      echo = cfg.ts_offset;
+      ip_id = 16'(cfg.stream_seed);
+      progress_cycle = 0;
+      now = 0;
+      held = null;
+      next_id = 0;
+      any_ack = 1'b0;
+      last_ack = cfg.irs + 32'd1;
+      last_ts_val = cfg.ts_offset;
+      engine_next = cfg.iss + 32'd1;
+      limits.push_back(model.rcv_limit);
+      echoes.push_back(model.ts_recent);
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      if (quiet) messages.push_back(message);
+      else if (errors <= 20) $display("%%Error: %s: %s", name, message);
+    endfunction
+
+    // Block fields for INSTALL; the host copies peer_block_image() of it
+    function peer_block_t block();
+      peer_block_t b;
+      b = '{default: '0};
+      b.remote_addr = cfg.remote_addr;
+      b.local_addr = cfg.local_addr;
+      b.remote_port = cfg.remote_port;
+      b.local_port = cfg.local_port;
+      b.mac_port = 8'(cfg.port);
+      b.flags = {3'b000, 2'(cfg.vlan_count), cfg.sack_ok, cfg.ts_on, cfg.ipv6};
+      b.outer_tci = cfg.outer_tci;
+      b.peer_mac = cfg.peer_mac;
+      b.local_mac = cfg.local_mac;
+      b.outer_tpid = cfg.outer_tpid;
+      b.inner_tpid = cfg.inner_tpid;
+      b.inner_tci = cfg.inner_tci;
+      b.hop_limit = cfg.hop_limit;
+      b.traffic_class = cfg.traffic_class;
+      b.flow_label = 32'(cfg.flow_label);
+      b.irs = cfg.irs;
+      b.iss = cfg.iss;
+      b.rcv_nxt = cfg.irs + 32'd1;
+      b.snd_una = cfg.iss + 32'd1;
+      b.snd_nxt = cfg.iss + 32'd1;
+      b.snd_wnd = cfg.peer_window;
+      b.snd_wscale = 8'(cfg.snd_wscale);
+      b.rcv_wscale = 8'(cfg.rcv_wscale);
+      b.mss = 16'(cfg.mss);
+      b.ts_recent = cfg.peer_ts_start;
+      b.ts_offset = cfg.ts_offset;
+      b.cwnd = 32'(10 * cfg.mss);
+      b.ssthresh = 32'hFFFF_FFFF;
+      b.rcv_ring_base = cfg.rcv_ring_base;
+      b.rcv_ring_log2 = 8'(cfg.rcv_ring_log2);
+      b.snd_ring_base = cfg.snd_ring_base;
+      b.snd_ring_log2 = 8'(cfg.snd_ring_log2);
+      b.send_tail = cfg.iss + 32'd1;
+      b.rcv_credit = cfg.irs + 32'd1;
+      return b;
+    endfunction
+
+    function logic [15:0] window_field();
+      return 16'(cfg.peer_window >> cfg.snd_wscale);
+    endfunction
+
+    function int unsigned option_bytes();
+      return cfg.ts_on ? 12 : 0;
+    endfunction
+
+    function int unsigned header_bytes();
+      return 14 + 4 * cfg.vlan_count + (cfg.ipv6 ? 40 : 20) + 20 + option_bytes();
+    endfunction
+
+    // Fourth TCP header word of the peer's data segments, PSH clear
+    function logic [31:0] expected_word();
+      return {4'(5 + option_bytes() / 4), 3'b000, 9'(RxFlagAck), window_field()};
+    endfunction
+
+    function void set_shape(peer_shape_t shape);  // segment sizes and PSH policy
+      this.shape = shape;
+    endfunction
+
+    function void set_timing(peer_timing_t timing);  // resend and ACK deadlines, timestamp clocks
+      this.timing = timing;
+    endfunction
+
+    function void set_fault_rate(peer_fault_e fault, int unsigned per_mille);  // random faults on new frames
+      fault_rate[fault] = per_mille;
+    endfunction
+
+    function void force_fault(peer_fault_e fault);  // the next frame built takes this fault, control segments included
+      forced.push_back(fault);
+    endfunction
+
+    function void write(int unsigned bytes);  // appends bytes to the stream
+      written_end += 32'(bytes);
+    endfunction
+
+    function void send_control(logic [7:0] flags);  // queues a segment with these flags after the stream, sent once
+      controls.push_back(flags);
+    endfunction
+
+    function int unsigned ring_offset(logic [31:0] seq);  // receive ring offset of stream byte seq
+      return model.ring_offset(seq);
+    endfunction
+
+    function logic [7:0] stream_byte(logic [31:0] seq);  // byte the ring must hold for seq
+      int unsigned offset;
+      offset = int'(seq - cfg.irs - 32'd1);
+      if (overrides.exists(offset)) return overrides[offset];
+      return payload_byte(cfg.stream_seed, offset);
+    endfunction
+
+    function logic [31:0] stream_end();  // sequence after the last byte written
+      return written_end;
+    endfunction
+
+    function logic [31:0] peer_ts(longint unsigned cycle);
+      return cfg.peer_ts_start + 32'(cycle / ((timing.peer_ts_cycles == 0) ? 1 : timing.peer_ts_cycles));
+    endfunction
+
+    // FRAME BUILDER
+    protected function peer_frame assemble(logic [31:0] seq, int unsigned payload_len,
+                                           logic [7:0] flags, logic [31:0] ts_val,
+                                           logic [31:0] ts_ecr);
+      peer_frame f;
+      bytes_t data;
+      int unsigned datagram_end;
+      logic [31:0] sum;
+      f = new;
+      f.port = cfg.port;
+      f.seq = seq;
+      f.payload_len = payload_len;
+      f.flags = flags;
+      f.ts_val = ts_val;
+      f.fault = PEER_FAULT_NONE;
+
+      // L2
+      put_bytes(data, 128'(cfg.local_mac), 6);
+      put_bytes(data, 128'(cfg.peer_mac), 6);
+      if (cfg.vlan_count >= 1) begin
+        put16(data, cfg.outer_tpid);
+        put16(data, cfg.outer_tci);
+      end
+      if (cfg.vlan_count == 2) begin
+        put16(data, cfg.inner_tpid);
+        put16(data, cfg.inner_tci);
+      end
+      put16(data, cfg.ipv6 ? 16'h86DD : 16'h0800);
+      f.l3_offset = data.size();
+
+      // L3
+      if (cfg.ipv6) begin
+        put32(data, {4'd6, cfg.traffic_class, cfg.flow_label});
+        put16(data, 16'(20 + option_bytes() + payload_len));
+        data.push_back(8'd6);
+        data.push_back(cfg.hop_limit);
+        put_bytes(data, cfg.remote_addr, 16);
+        put_bytes(data, cfg.local_addr, 16);
+      end else begin
+        data.push_back(8'h45);
+        data.push_back(cfg.traffic_class);
+        put16(data, 16'(40 + option_bytes() + payload_len));
+        put16(data, ip_id);
+        put16(data, 16'h4000);
+        data.push_back(cfg.hop_limit);
+        data.push_back(8'd6);
+        put16(data, 16'h0000);
+        put_bytes(data, cfg.remote_addr, 4);
+        put_bytes(data, cfg.local_addr, 4);
+        set16(data, f.l3_offset + 10, fold_invert(sum16(data, f.l3_offset, f.l3_offset + 20, 0)));
+        ip_id++;
+      end
+      f.l4_offset = data.size();
+
+      // TCP
+      put16(data, cfg.remote_port);
+      put16(data, cfg.local_port);
+      put32(data, seq);
+      put32(data, peer_ack);
+      data.push_back(8'((5 + option_bytes() / 4) << 4));
+      data.push_back(flags);
+      put16(data, window_field());
+      put16(data, 16'h0000);
+      put16(data, (flags & RxFlagUrg) ? 16'd1 : 16'd0);
+      if (cfg.ts_on) begin
+        put32(data, 32'h0101_080A);
+        put32(data, ts_val);
+        put32(data, ts_ecr);
+      end
+      f.payload_offset = data.size();
+      for (int unsigned i = 0; i < payload_len; i++) data.push_back(stream_byte(seq + 32'(i)));
+      datagram_end = data.size();
+      sum = peer_pseudo_sum(cfg.ipv6, cfg.remote_addr, cfg.local_addr, datagram_end - f.l4_offset);
+      set16(data, f.l4_offset + 16, fold_invert(sum16(data, f.l4_offset, datagram_end, sum)));
+
+      while (data.size() < MinFrameNoFcs) data.push_back(8'h00);
+      peer_append_fcs(data);
+      f.data = data;
+      return f;
+    endfunction
+
+    // Builds a data segment without faults or model update, for directed use
+    function bytes_t build_segment(logic [31:0] seq, int unsigned payload_len, logic [7:0] flags,
+                                   logic [31:0] ts_val, logic [31:0] ts_ecr);
+      peer_frame f;
+      f = assemble(seq, payload_len, flags, ts_val, ts_ecr);
+      return f.data;
+    endfunction
+
+    protected function void refresh_tcp(peer_frame f);
+      bytes_t data;
+      int unsigned datagram_end;
+      logic [31:0] sum;
+      data = f.data;
+      repeat (4) void'(data.pop_back());
+      datagram_end = f.payload_offset + f.payload_len;
+      set16(data, f.l4_offset + 16, 16'h0000);
+      sum = peer_pseudo_sum(cfg.ipv6, cfg.remote_addr, cfg.local_addr, datagram_end - f.l4_offset);
+      set16(data, f.l4_offset + 16, fold_invert(sum16(data, f.l4_offset, datagram_end, sum)));
+      peer_append_fcs(data);
+      f.data = data;
+    endfunction
+
+    protected function void refresh_fcs(peer_frame f);
+      bytes_t data;
+      data = f.data;
+      repeat (4) void'(data.pop_back());
+      peer_append_fcs(data);
+      f.data = data;
+    endfunction
+
+    // FAULTS
+    protected function peer_fault_e pick_fault(bit control);
+      if (forced.size() != 0) return forced.pop_front();
+      if (control) return PEER_FAULT_NONE;
+      for (int fault = 1; fault < PEER_FAULT_COUNT; fault++) begin
+        if (fault_rate[fault] != 0 && $urandom_range(999) < fault_rate[fault]) begin
+          return peer_fault_e'(fault);
+        end
+      end
+      return PEER_FAULT_NONE;
+    endfunction
+
+    // Changes the frame's bytes; returns the check it now fails first
+    protected function rx_check_e apply_fault(peer_frame f);
+      int unsigned last;
+      int unsigned cut;
+      int unsigned datagram_end;
+      int unsigned index;
+      bytes_t data;
+      unique case (f.fault)
+        PEER_FAULT_MAC_ERROR: begin
+          f.mac_error = 1'b1;
+          return RX_CHECK_MAC;
+        end
+        PEER_FAULT_BAD_FCS: begin
+          last = f.data.size() - 4;
+          f.data[last] = f.data[last] ^ 8'h01;
+          return RX_CHECK_FCS;
+        end
+        PEER_FAULT_TRUNCATE: begin
+          datagram_end = f.payload_offset + f.payload_len;
+          cut = $urandom_range(datagram_end - 1, f.l3_offset + 1);
+          data = f.data[0:cut-1];
+          peer_append_fcs(data);
+          f.data = data;
+          return RX_CHECK_LENGTH;
+        end
+        PEER_FAULT_BAD_IP_CSUM: begin
+          f.data[f.l3_offset+11] = f.data[f.l3_offset+11] ^ 8'h04;
+          refresh_fcs(f);
+          return RX_CHECK_IP;
+        end
+        PEER_FAULT_BAD_TCP_CSUM: begin
+          f.data[f.l4_offset+17] = f.data[f.l4_offset+17] ^ 8'h10;
+          refresh_fcs(f);
+          return RX_CHECK_L4;
+        end
+        PEER_FAULT_PAYLOAD_BIT: begin
+          index = $urandom_range(f.payload_len - 1);
+          f.data[f.payload_offset+index] = f.data[f.payload_offset+index] ^ 8'(1 << $urandom_range(7));
+          f.flipped = 1'b1;
+          f.flip_seq = f.seq + 32'(index);
+          f.flip_value = f.data[f.payload_offset+index];
+          refresh_tcp(f);
+          return RX_CHECK_OK;
+        end
+        default: return RX_CHECK_OK;
+      endcase
+    endfunction
+
+    // SEGMENTATION
+    protected function int unsigned pick_length();
+      int unsigned frame;
+      int unsigned headers;
+      if ($urandom_range(99) < shape.full_percent) return cfg.mss;
+      headers = header_bytes() + 4;
+      frame = $urandom_range(shape.max_frame, shape.min_frame);
+      if (frame <= headers) return 1;
+      return (frame - headers > cfg.mss) ? cfg.mss : frame - headers;
+    endfunction
+
+    protected function bit want_psh(logic [31:0] stop);
+      unique case (shape.psh)
+        PEER_PSH_EVERY:  return 1'b1;
+        PEER_PSH_LAST:   return stop == written_end;
+        PEER_PSH_RANDOM: return $urandom_range(99) < shape.psh_percent;
+        default:         return 1'b0;
+      endcase
+    endfunction
+
+    // New or resent data, then queued control segments
+    protected function peer_frame build_next(longint unsigned cycle);
+      peer_frame f;
+      int unsigned length;
+      int unsigned room;
+      int unsigned waiting;
+      logic [7:0] flags;
+      if (seq_before(snd_nxt, written_end)) begin
+        waiting = int'(written_end - snd_nxt);
+        room = seq_after(send_edge, snd_nxt) ? int'(send_edge - snd_nxt) : 0;
+        if (room == 0) return null;
+        length = pick_length();
+        if (length > waiting) length = waiting;
+        if (length > room) length = room;
+        flags = RxFlagAck;
+        if (want_psh(snd_nxt + 32'(length))) flags |= RxFlagPsh;
+        f = assemble(snd_nxt, length, flags, peer_ts(cycle), echo);
+        f.retransmit = seq_before(snd_nxt, snd_max);
+        if (snd_una == snd_max) progress_cycle = cycle;
+        snd_nxt += 32'(length);
+        if (seq_after(snd_nxt, snd_max)) snd_max = snd_nxt;
+        return f;
+      end
+      // Control segments wait until every byte before them is acknowledged, so
+      // they arrive at rcv_nxt. The engine hands them to the host and never ACKs them.
+      if (controls.size() != 0 && snd_una == written_end) begin
+        flags = controls.pop_front() | RxFlagAck;
+        return assemble(snd_nxt, 0, flags, peer_ts(cycle), echo);
+      end
+      return null;
+    endfunction
+
+    // Feeds the frame to the model as it leaves for the MAC
+    protected function peer_frame emit(peer_frame f, longint unsigned cycle, rx_check_e check);
+      rx_segment_t segment;
+      bit known;
+      owed_t debt;
+      known = f.flipped ? model.received(f.flip_seq) : 1'b1;
+      segment.seq = f.seq;
+      segment.payload_len = f.payload_len;
+      segment.flags = f.flags;
+      segment.ts_valid = cfg.ts_on;
+      segment.ts_val = f.ts_val;
+      segment.check = check;
+      f.outcome = model.segment(segment);
+      f.id = next_id++;
+      frames_sent++;
+      if (!known && f.outcome.result inside {RX_ACCEPTED, RX_HELD}) begin
+        overrides[int'(f.flip_seq - cfg.irs - 32'd1)] = f.flip_value;
+      end
+      if (model.ts_recent != echoes[$]) echoes.push_back(model.ts_recent);
+      if (f.outcome.ack == RX_ACK_IMMEDIATE) begin
+        debt.number = f.outcome.ack_number;
+        debt.window = 1'b0;
+        debt.deadline = cycle + timing.ack_cycles;
+        debt.reported = 1'b0;
+        owed.push_back(debt);
+      end
+      return f;
+    endfunction
+
+    // Next frame to drive, null when nothing may be sent at this cycle
+    function peer_frame next_frame(longint unsigned cycle);
+      peer_frame f;
+      peer_frame twin;
+      rx_check_e check;
+      int unsigned room;
+      now = cycle;
+
+      // Resend from the last ACK, or probe a closed window
+      room = seq_after(send_edge, snd_una) ? int'(send_edge - snd_una) : 0;
+      if (seq_before(snd_una, written_end) && (seq_before(snd_una, snd_max) || room == 0) &&
+          cycle - progress_cycle >= timing.rto_cycles) begin
+        progress_cycle = cycle;
+        resends++;
+        if (seq_before(snd_una, snd_max)) snd_nxt = snd_una;
+        else if (snd_una != cfg.irs + 32'd1) begin
+          pending.push_back(assemble(snd_una - 32'd1, 1, RxFlagAck, peer_ts(cycle), echo));
+        end
+      end
+
+      if (pending.size() != 0) begin
+        f = pending.pop_front();
+        return emit(f, cycle, RX_CHECK_OK);
+      end
+
+      forever begin
+        f = build_next(cycle);
+        if (f == null) begin
+          if (held == null) return null;
+          f = held;
+          held = null;
+          return emit(f, cycle, RX_CHECK_OK);
+        end
+        f.fault = pick_fault((f.flags & (RxFlagFin | RxFlagSyn | RxFlagRst | RxFlagUrg)) != 0);
+        if (f.fault == PEER_FAULT_BAD_IP_CSUM && cfg.ipv6) f.fault = PEER_FAULT_BAD_TCP_CSUM;
+        if (f.fault inside {PEER_FAULT_PAYLOAD_BIT, PEER_FAULT_TRUNCATE} && f.payload_len == 0) begin
+          f.fault = PEER_FAULT_NONE;
+        end
+        if (f.fault == PEER_FAULT_REORDER && held != null) f.fault = PEER_FAULT_NONE;
+        faults[f.fault]++;
+        if (f.fault == PEER_FAULT_DROP) continue;
+        if (f.fault == PEER_FAULT_REORDER) begin
+          held = f;
+          continue;
+        end
+        check = apply_fault(f);
+        if (f.fault == PEER_FAULT_DUPLICATE) begin
+          twin = f.copy();
+          pending.push_back(twin);
+        end
+        if (held != null) begin
+          pending.push_back(held);
+          held = null;
+        end
+        return emit(f, cycle, check);
+      end
+    endfunction
+
+    // EGRESS CHECKS
+    protected function bit is_mine(const ref peer_egress_t e);
+      logic [127:0] remote;
+      logic [127:0] local_addr;
+      remote = cfg.ipv6 ? cfg.remote_addr : 128'(cfg.remote_addr[31:0]);
+      local_addr = cfg.ipv6 ? cfg.local_addr : 128'(cfg.local_addr[31:0]);
+      return e.tcp && e.port == cfg.port && e.ipv6 == cfg.ipv6 && e.src_addr == local_addr &&
+          e.dst_addr == remote && e.src_port == cfg.local_port && e.dst_port == cfg.remote_port;
+    endfunction
+
+    // Bytes [left, right) are received in order or held
+    protected function bit covered(logic [31:0] left, logic [31:0] right);
+      logic [31:0] at;
+      bit moved;
+      at = left;
+      while (seq_before(at, right)) begin
+        if (seq_before(at, model.rcv_nxt)) begin
+          at = seq_before(model.rcv_nxt, right) ? model.rcv_nxt : right;
+          continue;
+        end
+        moved = 1'b0;
+        foreach (model.islands[i]) begin
+          if (!seq_before(at, model.islands[i].start) && seq_before(at, model.islands[i].stop)) begin
+            at = model.islands[i].stop;
+            moved = 1'b1;
+            break;
+          end
+        end
+        if (!moved) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    protected function void check_headers(const ref peer_egress_t e);
+      if (!e.fcs_ok) fail("egress FCS wrong");
+      if (!e.ip_csum_ok) fail("egress IPv4 header checksum wrong");
+      if (!e.tcp_csum_ok) fail("egress TCP checksum wrong");
+      if (e.dst_mac != cfg.peer_mac || e.src_mac != cfg.local_mac) fail("egress MAC addresses wrong");
+      if (e.vlan_count != cfg.vlan_count) begin
+        fail($sformatf("egress has %0d tags, expected %0d", e.vlan_count, cfg.vlan_count));
+      end else begin
+        if (e.vlan_count >= 1 && (e.tpid[0] != cfg.outer_tpid || e.tci[0] != cfg.outer_tci)) begin
+          fail("egress outer tag wrong");
+        end
+        if (e.vlan_count == 2 && (e.tpid[1] != cfg.inner_tpid || e.tci[1] != cfg.inner_tci)) begin
+          fail("egress inner tag wrong");
+        end
+      end
+      if (e.hop_limit != cfg.hop_limit || e.traffic_class != cfg.traffic_class) begin
+        fail("egress hop limit or traffic class wrong");
+      end
+      if (e.ipv6 && e.flow_label != cfg.flow_label) fail("egress flow label wrong");
+      if (!e.ipv6 && e.ip_flags != 16'h4000) fail($sformatf("egress IPv4 flags %h, expected DF", e.ip_flags));
+      if ((e.flags & ~RxFlagPsh) != RxFlagAck) fail($sformatf("egress flags %h", e.flags));
+      if (e.urgent != 0) fail("egress urgent pointer set");
+      if (e.option_error) fail("egress option list malformed or unexpected");
+      if (e.ts_valid != cfg.ts_on) fail($sformatf("egress timestamps %0d, negotiated %0d", e.ts_valid, cfg.ts_on));
+      if (e.sack_count != 0 && !cfg.sack_ok) fail("egress SACK without SACK permitted");
+      if (e.sack_count > 3) fail("egress has more than three SACK blocks");
+    endfunction
+
+    protected function void check_ack(const ref peer_egress_t e, input longint unsigned cycle);
+      logic [31:0] right_edge;
+      int match;
+
+      // ACK number
+      if (!seq_after(e.ack, cfg.irs)) fail($sformatf("ACK %h at or below IRS", e.ack));
+      if (any_ack && seq_before(e.ack, last_ack)) begin
+        fail($sformatf("ACK went back from %h to %h", last_ack, e.ack));
+      end
+      if (seq_after(e.ack, model.rcv_nxt)) begin
+        fail($sformatf("ACK %h beyond the clean in-order bytes (%h)", e.ack, model.rcv_nxt));
+      end
+      if (seq_after(e.seq, engine_next) || seq_before(e.seq, cfg.iss + 32'd1)) begin
+        fail($sformatf("ACK carries sequence %h, engine has sent up to %h", e.seq, engine_next));
+      end
+
+      // Window against every receive limit still possible
+      match = -1;
+      foreach (limits[i]) begin
+        if (rx_window(limits[i], e.ack, cfg.rcv_wscale) == e.window) begin
+          match = i;
+          break;
+        end
+      end
+      if (match < 0) begin
+        fail($sformatf("ACK %h window %h, expected %h", e.ack, e.window,
+                       rx_window(limits[$], e.ack, cfg.rcv_wscale)));
+      end else begin
+        repeat (match) void'(limits.pop_front());
+      end
+
+      // Timestamps
+      if (cfg.ts_on && e.ts_valid) begin
+        if (any_ack && seq_before(e.ts_val, last_ts_val)) begin
+          fail($sformatf("TSval went back from %h to %h", last_ts_val, e.ts_val));
+        end
+        if (timing.ts_cycles != 0 &&
+            seq_after(e.ts_val - cfg.ts_offset, 32'(cycle / timing.ts_cycles) + 32'd1)) begin
+          fail($sformatf("TSval %h ahead of the timestamp clock", e.ts_val));
+        end
+        last_ts_val = e.ts_val;
+        echo = e.ts_val;
+        match = -1;
+        foreach (echoes[i]) begin
+          if (echoes[i] == e.ts_ecr) begin
+            match = i;
+            break;
+          end
+        end
+        if (match < 0) fail($sformatf("TSecr %h is no TS.Recent the engine may hold", e.ts_ecr));
+        else repeat (match) void'(echoes.pop_front());
+      end
+
+      // SACK blocks over held data only
+      for (int unsigned b = 0; b < e.sack_count && b < 4; b++) begin
+        if (!seq_after(e.sack_right[b], e.sack_left[b]) || !seq_after(e.sack_left[b], e.ack) ||
+            !covered(e.sack_left[b], e.sack_right[b])) begin
+          fail($sformatf("SACK block %h-%h is not held data above ACK %h", e.sack_left[b],
+                         e.sack_right[b], e.ack));
+        end
+      end
+
+      // Progress of the peer's own send side
+      if (!any_ack || seq_after(e.ack, last_ack)) progress_cycle = cycle;
+      any_ack = 1'b1;
+      last_ack = e.ack;
+      if (seq_after(e.ack, snd_una)) snd_una = e.ack;
+      if (seq_after(snd_una, snd_nxt)) snd_nxt = snd_una;
+      right_edge = e.ack + (32'(e.window) << cfg.rcv_wscale);
+      if (seq_after(right_edge, send_edge)) send_edge = right_edge;
+      model.ack_seen(e.ack, e.window);
+
+      // Debts this ACK pays
+      for (int i = owed.size() - 1; i >= 0; i--) begin
+        if (owed[i].window ? (!seq_before(right_edge + (32'd1 << cfg.rcv_wscale), owed[i].number) ||
+                              e.window == 16'hFFFF)
+                           : !seq_before(e.ack, owed[i].number)) begin
+          owed.delete(i);
+        end
+      end
+      acks_seen++;
+    endfunction
+
+    // Checks an egress frame; returns 0 when it is not this connection's
+    function bit egress(const ref bytes_t frame, input int unsigned port,
+                        input longint unsigned cycle);
+      peer_egress_t e;
+      now = cycle;
+      peer_parse_egress(frame, port, e);
+      if (!is_mine(e)) return 1'b0;
+      check_headers(e);
+      if (e.payload_len != 0 && !seq_before(engine_next, e.seq) &&
+          seq_after(e.seq + 32'(e.payload_len), engine_next)) begin
+        engine_next = e.seq + 32'(e.payload_len);
+        peer_ack = engine_next;
+      end
+      check_ack(e, cycle);
+      return 1'b1;
+    endfunction
+
+    function void credit(logic [31:0] seq);  // host wrote RX_CREDIT
+      owed_t debt;
+      bit wanted;
+      wanted = model.credit(seq);
+      if (model.rcv_limit != limits[$]) limits.push_back(model.rcv_limit);
+      if (wanted) begin
+        debt.number = model.rcv_limit;
+        debt.window = 1'b1;
+        debt.deadline = now + timing.ack_cycles;
+        debt.reported = 1'b0;
+        owed.push_back(debt);
+      end
+    endfunction
+
+    function void rollback(logic [31:0] seq, bit pause);  // error completion or read failure seen
+      model.rollback(seq, pause);
+      for (int i = owed.size() - 1; i >= 0; i--) if (!owed[i].window) owed.delete(i);
+    endfunction
+
+    function void resume();  // MODIFY with RESUME done
+      model.resume();
+    endfunction
+
+    function void check_completion(logic [31:0] confirmed);  // receive completion of this connection
+      logic [31:0] previous;
+      previous = model.confirmed;
+      if (!model.confirm(confirmed)) begin
+        fail($sformatf("completion reports %h, allowed %h to %h", confirmed, previous, model.rcv_nxt));
+      end
+    endfunction
+
+    function bit done();  // every byte written is acknowledged
+      return snd_una == written_end && pending.size() == 0 && held == null && controls.size() == 0;
+    endfunction
+
+    function void tick(longint unsigned cycle);  // flags late immediate ACKs
+      now = cycle;
+      if (timing.ack_cycles == 0) return;
+      foreach (owed[i]) begin
+        if (!owed[i].reported && cycle > owed[i].deadline) begin
+          owed[i].reported = 1'b1;
+          fail($sformatf("%s %h owed since cycle %0d not sent", owed[i].window ? "window update to" :
+                         "ACK of", owed[i].number, owed[i].deadline - timing.ack_cycles));
+        end
+      end
+    endfunction
+
+    function void final_check();  // end of test: stream acknowledged, no ACK owed
+      if (!done()) begin
+        fail($sformatf("stream not acknowledged: ACK %h, stream end %h, %0d frames queued",
+                       snd_una, written_end, pending.size()));
+      end
+      foreach (owed[i]) begin
+        if (!owed[i].reported) begin
+          fail($sformatf("%s %h never sent", owed[i].window ? "window update to" : "ACK of",
+                         owed[i].number));
+        end
+      end
+    endfunction
+  endclass
+
+  // ALL PEERS OF A TEST
+  class peer_net;
+    flt_peer     peers[$];
+    int unsigned strays;             // egress frames of no peer
+    int unsigned turn;
+
+    function new();
+      strays = 0;
+      turn = 0;
+    endfunction
+
+    function void add(flt_peer peer);  // registers a connection's peer
+      peers.push_back(peer);
+    endfunction
+
+    // Next frame for a MAC port, round robin over its peers
+    function peer_frame next_frame(int unsigned port, longint unsigned cycle);
+      peer_frame f;
+      int unsigned count;
+      count = peers.size();
+      for (int unsigned i = 0; i < count; i++) begin
+        flt_peer peer;
+        peer = peers[(turn + i) % count];
+        if (peer.cfg.port != port) continue;
+        f = peer.next_frame(cycle);
+        if (f != null) begin
+          turn = (turn + i + 1) % count;
+          return f;
+        end
+      end
+      return null;
+    endfunction
+
+    // Hands an egress frame to its peer; returns 0 when none claims it
+    function bit egress(const ref bytes_t frame, input int unsigned port,
+                        input longint unsigned cycle);
+      foreach (peers[i]) if (peers[i].egress(frame, port, cycle)) return 1'b1;
+      strays++;
+      return 1'b0;
+    endfunction
+
+    function void tick(longint unsigned cycle);  // tick of every peer
+      foreach (peers[i]) peers[i].tick(cycle);
+    endfunction
+
+    function bit done();  // every peer done
+      foreach (peers[i]) if (!peers[i].done()) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function int unsigned errors();  // sum over peers
+      int unsigned total;
+      total = 0;
+      foreach (peers[i]) total += peers[i].errors;
+      return total;
+    endfunction
+
+    function rx_counts_t counts();  // expected counter increments, summed over peers
+      rx_counts_t total;
+      rx_counts_t one;
+      total = '{default: 0};
+      foreach (peers[i]) begin
+        one = peers[i].model.counts;
+        total.rx_frames += one.rx_frames;
+        total.rx_mac_error += one.rx_mac_error;
+        total.rx_bad_fcs += one.rx_bad_fcs;
+        total.rx_bad_length += one.rx_bad_length;
+        total.rx_bad_ip_csum += one.rx_bad_ip_csum;
+        total.rx_bad_l4_csum += one.rx_bad_l4_csum;
+        total.ooo_drop += one.ooo_drop;
+        total.exc_drop += one.exc_drop;
+        total.conn_segments += one.conn_segments;
+        total.conn_payload_bytes += one.conn_payload_bytes;
+        total.conn_dropped += one.conn_dropped;
+        total.conn_ooo_held += one.conn_ooo_held;
+      end
+      return total;
+    endfunction
+
+    function void final_check();  // final_check of every peer
+      foreach (peers[i]) peers[i].final_check();
+    endfunction
+  endclass
+
+endpackage

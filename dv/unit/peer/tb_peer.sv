@@ -1,0 +1,831 @@
+module tb_peer;
+  import flt_frame_pkg::*;
+  import flt_ref_pkg::*;
+  import flt_pcap_pkg::*;
+  import flt_peer_pkg::*;
+
+  localparam string CaseFile = "dv/tests/cases/peer_cases.txt";
+  localparam string BuildDir = "build/test/peer";
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  function automatic void error(string message);
+    errors++;
+    if (errors <= 40) $display("%%Error: %s", message);
+  endfunction
+
+  function automatic void expect_equal(string what, logic [127:0] expected, logic [127:0] seen);
+    checks++;
+    if (expected !== seen) error($sformatf("%s: expected %h, seen %h", what, expected, seen));
+  endfunction
+
+  // CONFIGURATIONS
+  function automatic peer_cfg_t base_cfg();
+    peer_cfg_t cfg;
+    cfg = '{default: '0};
+    cfg.peer_mac = 48'h02_00_00_00_00_02;
+    cfg.local_mac = 48'h02_00_00_00_00_01;
+    cfg.outer_tpid = 16'h8100;
+    cfg.inner_tpid = 16'h8100;
+    cfg.outer_tci = 16'h2064;
+    cfg.inner_tci = 16'h00C8;
+    cfg.remote_addr = 128'h0A00_0002;
+    cfg.local_addr = 128'h0A00_0001;
+    cfg.remote_port = 16'd40000;
+    cfg.local_port = 16'd4420;
+    cfg.hop_limit = 8'd64;
+    cfg.irs = 32'h1000_0000;
+    cfg.iss = 32'h2000_0000;
+    cfg.mss = 1448;
+    cfg.ts_on = 1'b1;
+    cfg.sack_ok = 1'b1;
+    cfg.snd_wscale = 4'd7;
+    cfg.rcv_wscale = 4'd7;
+    cfg.peer_window = 32'h0010_0000;
+    cfg.peer_ts_start = 32'h0000_1000;
+    cfg.ts_offset = 32'h7000_0000;
+    cfg.rcv_ring_base = 64'h1_0000_0000;
+    cfg.rcv_ring_log2 = 20;
+    cfg.snd_ring_base = 64'h2_0000_0000;
+    cfg.snd_ring_log2 = 16;
+    cfg.stream_seed = 11;
+    return cfg;
+  endfunction
+
+  function automatic bytes_t hex_bytes(string text);
+    bytes_t data;
+    for (int i = 0; i + 1 < text.len(); i += 2) data.push_back(8'(text.substr(i, i + 1).atohex()));
+    return data;
+  endfunction
+
+  function automatic byte_q_t as_byte_q(const ref bytes_t data);
+    byte_q_t result;
+    foreach (data[i]) result.push_back(data[i]);
+    return result;
+  endfunction
+
+  // SCAPY CASES
+  task automatic test_cases();
+    int file;
+    string line;
+    string hex;
+    string kind;
+    peer_cfg_t configs[int unsigned];
+    int unsigned segments = 0;
+    int unsigned acks = 0;
+    int unsigned blocks = 0;
+
+    file = $fopen(CaseFile, "r");
+    if (file == 0) begin
+      error($sformatf("cannot open %s", CaseFile));
+      return;
+    end
+    while ($fgets(line, file)) begin
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      kind = line.substr(0, 2);
+      if (kind == "cfg") begin
+        peer_cfg_t cfg;
+        logic [127:0] field[26];
+        int count;
+        count = $sscanf(line.substr(4, line.len() - 1),
+                        "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+                        field[0], field[1], field[2], field[3], field[4], field[5], field[6], field[7],
+                        field[8], field[9], field[10], field[11], field[12], field[13], field[14],
+                        field[15], field[16], field[17], field[18], field[19], field[20], field[21],
+                        field[22], field[23], field[24], field[25]);
+        if (count != 26) begin
+          error($sformatf("cfg line not understood: %s", line));
+          continue;
+        end
+        cfg = base_cfg();
+        cfg.port = int'(field[1]);
+        cfg.peer_mac = 48'(field[2]);
+        cfg.local_mac = 48'(field[3]);
+        cfg.vlan_count = int'(field[4]);
+        cfg.outer_tpid = 16'(field[5]);
+        cfg.outer_tci = 16'(field[6]);
+        cfg.inner_tpid = 16'(field[7]);
+        cfg.inner_tci = 16'(field[8]);
+        cfg.ipv6 = field[9][0];
+        cfg.remote_addr = field[10];
+        cfg.local_addr = field[11];
+        cfg.remote_port = 16'(field[12]);
+        cfg.local_port = 16'(field[13]);
+        cfg.hop_limit = 8'(field[14]);
+        cfg.traffic_class = 8'(field[15]);
+        cfg.flow_label = 20'(field[16]);
+        cfg.irs = 32'(field[17]);
+        cfg.iss = 32'(field[18]);
+        cfg.mss = int'(field[19]);
+        cfg.snd_wscale = 4'(field[20]);
+        cfg.rcv_wscale = 4'(field[21]);
+        cfg.ts_on = field[22][0];
+        cfg.sack_ok = field[23][0];
+        cfg.peer_window = 32'(field[24]);
+        cfg.stream_seed = int'(field[25]);
+        configs[int'(field[0])] = cfg;
+      end else if (kind == "blk") begin
+        logic [31:0] index;
+        flt_peer peer;
+        if ($sscanf(line.substr(4, line.len() - 1), "%h %s", index, hex) != 2 ||
+            !configs.exists(int'(index))) begin
+          error($sformatf("blk line not understood: %s", line));
+          continue;
+        end
+        peer = new(configs[int'(index)], "case");
+        checks++;
+        if (peer_block_image(peer.block()) != hex_bytes(hex)) begin
+          error($sformatf("cfg %0d connection block differs from the generator's", index));
+        end
+        blocks++;
+      end else if (kind == "seg") begin
+        logic [31:0] value[7];
+        flt_peer peer;
+        bytes_t expected;
+        bytes_t built;
+        int count;
+        count = $sscanf(line.substr(4, line.len() - 1), "%h %h %h %h %h %h %h %s", value[0], value[1],
+                        value[2], value[3], value[4], value[5], value[6], hex);
+        if (count != 8 || !configs.exists(int'(value[0]))) begin
+          error($sformatf("seg line not understood: %s", line));
+          continue;
+        end
+        peer = new(configs[int'(value[0])], "case");
+        peer.ip_id = 16'(value[6]);
+        built = peer.build_segment(value[1], int'(value[2]), 8'(value[3]), value[4], value[5]);
+        expected = hex_bytes(hex);
+        checks++;
+        if (built != expected) begin
+          error($sformatf("cfg %0d segment %h+%0d flags %h differs from scapy (%0d against %0d bytes)",
+                          value[0], value[1], value[2], value[3], built.size(), expected.size()));
+          foreach (expected[i]) begin
+            if (i < built.size() && built[i] != expected[i]) begin
+              $display("  first difference at byte %0d: %h against %h", i, built[i], expected[i]);
+              break;
+            end
+          end
+        end
+        segments++;
+      end else if (kind == "ack") begin
+        logic [31:0] value[17];
+        peer_cfg_t cfg;
+        peer_egress_t info;
+        bytes_t frame;
+        int count;
+        count = $sscanf(line.substr(4, line.len() - 1),
+                        "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %s", value[0], value[1],
+                        value[2], value[3], value[4], value[5], value[6], value[7], value[8], value[9],
+                        value[10], value[11], value[12], value[13], value[14], value[15], value[16], hex);
+        if (count != 18 || !configs.exists(int'(value[0]))) begin
+          error($sformatf("ack line not understood: %s", line));
+          continue;
+        end
+        cfg = configs[int'(value[0])];
+        frame = hex_bytes(hex);
+        peer_parse_egress(frame, cfg.port, info);
+        expect_equal($sformatf("ack %0d tcp", acks), 1, info.tcp);
+        expect_equal($sformatf("ack %0d fcs_ok", acks), value[1], info.fcs_ok);
+        expect_equal($sformatf("ack %0d ip_csum_ok", acks), value[2], info.ip_csum_ok);
+        expect_equal($sformatf("ack %0d tcp_csum_ok", acks), value[3], info.tcp_csum_ok);
+        expect_equal($sformatf("ack %0d length_ok", acks), 1, info.length_ok);
+        expect_equal($sformatf("ack %0d seq", acks), value[4], info.seq);
+        expect_equal($sformatf("ack %0d ack", acks), value[5], info.ack);
+        expect_equal($sformatf("ack %0d window", acks), value[6], info.window);
+        expect_equal($sformatf("ack %0d ts_valid", acks), value[7], info.ts_valid);
+        expect_equal($sformatf("ack %0d ts_val", acks), value[8], info.ts_val);
+        expect_equal($sformatf("ack %0d ts_ecr", acks), value[9], info.ts_ecr);
+        expect_equal($sformatf("ack %0d sack_count", acks), value[10], info.sack_count);
+        for (int b = 0; b < int'(value[10]); b++) begin
+          expect_equal($sformatf("ack %0d sack %0d left", acks, b), value[11+2*b], info.sack_left[b]);
+          expect_equal($sformatf("ack %0d sack %0d right", acks, b), value[12+2*b], info.sack_right[b]);
+        end
+        expect_equal($sformatf("ack %0d flags", acks), RxFlagAck, info.flags);
+        expect_equal($sformatf("ack %0d option_error", acks), 0, info.option_error);
+        expect_equal($sformatf("ack %0d tags", acks), cfg.vlan_count, info.vlan_count);
+        expect_equal($sformatf("ack %0d dst_mac", acks), cfg.peer_mac, info.dst_mac);
+        expect_equal($sformatf("ack %0d src_mac", acks), cfg.local_mac, info.src_mac);
+        expect_equal($sformatf("ack %0d src_addr", acks),
+                     cfg.ipv6 ? cfg.local_addr : 128'(cfg.local_addr[31:0]), info.src_addr);
+        expect_equal($sformatf("ack %0d dst_port", acks), cfg.remote_port, info.dst_port);
+        expect_equal($sformatf("ack %0d hop_limit", acks), cfg.hop_limit, info.hop_limit);
+        expect_equal($sformatf("ack %0d traffic_class", acks), cfg.traffic_class, info.traffic_class);
+        if (cfg.ipv6) expect_equal($sformatf("ack %0d flow_label", acks), cfg.flow_label, info.flow_label);
+        acks++;
+      end else begin
+        error($sformatf("case line not understood: %s", line));
+      end
+    end
+    $fclose(file);
+    $display("cases: %0d configurations, %0d blocks, %0d segments, %0d ACK frames", configs.size(), blocks,
+             segments, acks);
+    if (blocks != configs.size() || segments < 100 || acks < 40) error("case file holds fewer cases than generated");
+  endtask
+
+  // HAND-WORKED MODEL CASES
+  function automatic rx_segment_t segment(logic [31:0] seq, int unsigned length, logic [7:0] flags,
+                                          logic [31:0] ts_val, rx_check_e check = RX_CHECK_OK);
+    rx_segment_t result;
+    result.seq = seq;
+    result.payload_len = length;
+    result.flags = flags;
+    result.ts_valid = 1'b1;
+    result.ts_val = ts_val;
+    result.check = check;
+    return result;
+  endfunction
+
+  function automatic void expect_outcome(string what, rx_outcome_t seen, rx_result_e result,
+                                         rx_ack_e ack, logic [31:0] ack_number, logic [15:0] window);
+    expect_equal({what, " result"}, result, seen.result);
+    expect_equal({what, " ACK kind"}, ack, seen.ack);
+    expect_equal({what, " ACK number"}, ack_number, seen.ack_number);
+    expect_equal({what, " window"}, window, seen.window);
+  endfunction
+
+  task automatic test_reference();
+    rx_model model;
+    rx_outcome_t out;
+    logic [31:0] irs;
+
+    // IRS near the wrap, 4 KiB ring, MSS 1,000, no scaling
+    irs = 32'hFFFF_FF00;
+    model = new(irs, irs + 1, irs + 1, 12, 4'd0, 1000, 1'b1, 32'd100);
+    expect_equal("ring offset of IRS+1", 0, model.ring_offset(32'hFFFF_FF01));
+    expect_equal("ring offset past the wrap", 1000, model.ring_offset(32'h0000_02E9));
+    expect_equal("ring offset one ring on", 0, model.ring_offset(32'h0000_0F01));
+    expect_equal("first window", 4096, model.window());
+
+    out = model.segment(segment(32'hFFFF_FF01, 1000, RxFlagAck, 100));
+    expect_outcome("first full segment", out, RX_ACCEPTED, RX_ACK_DELAYED, 32'h0000_02E9, 3096);
+    out = model.segment(segment(32'h0000_02E9, 1000, RxFlagAck, 101));
+    expect_outcome("second full segment", out, RX_ACCEPTED, RX_ACK_IMMEDIATE, 32'h0000_06D1, 2096);
+    expect_equal("TS.Recent kept while the ACK was delayed", 100, model.ts_recent);
+    out = model.segment(segment(32'h0000_06D1, 500, RxFlagAck | RxFlagPsh, 102));
+    expect_outcome("small PSH segment", out, RX_ACCEPTED, RX_ACK_IMMEDIATE, 32'h0000_08C5, 1596);
+    expect_equal("TS.Recent taken at the last ACK", 102, model.ts_recent);
+    out = model.segment(segment(32'h0000_08C5, 200, RxFlagAck, 103));
+    expect_outcome("small segment", out, RX_ACCEPTED, RX_ACK_DELAYED, 32'h0000_098D, 1396);
+    out = model.segment(segment(32'h0000_0CAD, 300, RxFlagAck, 103));
+    expect_outcome("segment past a hole", out, RX_HELD, RX_ACK_IMMEDIATE, 32'h0000_098D, 1396);
+    expect_equal("island held", 1, model.held(32'h0000_0CAD, 32'h0000_0DD9));
+    expect_equal("hole not held", 0, model.received(32'h0000_0CAC));
+    out = model.segment(segment(32'h0000_0DD9, 400, RxFlagAck, 103));
+    expect_outcome("segment past the window", out, RX_OUT_OF_WINDOW, RX_ACK_IMMEDIATE,
+                   32'h0000_098D, 1396);
+    out = model.segment(segment(32'h0000_098D, 800, RxFlagAck, 104));
+    expect_outcome("hole filled", out, RX_ACCEPTED, RX_ACK_IMMEDIATE, 32'h0000_0DD9, 296);
+    expect_equal("TS.Recent after the ACK for the held segment", 104, model.ts_recent);
+    expect_equal("islands drained", 0, model.islands.size());
+    out = model.segment(segment(32'h0000_08C5, 100, RxFlagAck, 104));
+    expect_outcome("duplicate", out, RX_DUPLICATE, RX_ACK_IMMEDIATE, 32'h0000_0DD9, 296);
+    out = model.segment(segment(32'h0000_0D00, 300, RxFlagAck, 104));
+    expect_outcome("partial overlap", out, RX_ACCEPTED, RX_ACK_DELAYED, 32'h0000_0E2C, 213);
+
+    // Checks, each counted once under the first failing one
+    out = model.segment(segment(32'h0000_0E2C, 10, RxFlagAck, 105, RX_CHECK_FCS));
+    expect_outcome("bad FCS", out, RX_REJECTED, RX_ACK_NONE, 32'h0000_0E2C, 213);
+    out = model.segment(segment(32'h0000_0E2C, 10, RxFlagAck, 105, RX_CHECK_MAC));
+    out = model.segment(segment(32'h0000_0E2C, 10, RxFlagAck, 105, RX_CHECK_LENGTH));
+    out = model.segment(segment(32'h0000_0E2C, 10, RxFlagAck, 105, RX_CHECK_IP));
+    out = model.segment(segment(32'h0000_0E2C, 10, RxFlagAck | RxFlagPsh, 105, RX_CHECK_L4));
+    expect_outcome("bad TCP checksum with PSH", out, RX_REJECTED, RX_ACK_NONE, 32'h0000_0E2C, 213);
+    expect_equal("RX_FRAMES", 14, model.counts.rx_frames);
+    expect_equal("RX_BAD_FCS", 1, model.counts.rx_bad_fcs);
+    expect_equal("RX_MAC_ERROR", 1, model.counts.rx_mac_error);
+    expect_equal("RX_BAD_LENGTH", 1, model.counts.rx_bad_length);
+    expect_equal("RX_BAD_IP_CSUM", 1, model.counts.rx_bad_ip_csum);
+    expect_equal("RX_BAD_L4_CSUM", 1, model.counts.rx_bad_l4_csum);
+    expect_equal("segments received", 11, model.counts.conn_segments);
+    expect_equal("segments dropped", 4, model.counts.conn_dropped);
+    expect_equal("payload bytes", 1000 + 1000 + 500 + 200 + 300 + 800 + 83, model.counts.conn_payload_bytes);
+
+    // PAWS with an old timestamp and with none
+    out = model.segment(segment(32'h0000_0E2C, 10, RxFlagAck, 99));
+    expect_outcome("old timestamp", out, RX_PAWS, RX_ACK_IMMEDIATE, 32'h0000_0E2C, 213);
+    begin
+      rx_segment_t bare;
+      bare = segment(32'h0000_0E2C, 10, RxFlagAck, 0);
+      bare.ts_valid = 1'b0;
+      out = model.segment(bare);
+      expect_outcome("no timestamp", out, RX_PAWS, RX_ACK_NONE, 32'h0000_0E2C, 213);
+    end
+
+    // Completions and ACKs may report up to rcv_nxt, never backwards
+    expect_equal("completion at rcv_nxt", 1, model.confirm(32'h0000_0E2C));
+    expect_equal("completion past rcv_nxt", 0, model.confirm(32'h0000_0E2D));
+    expect_equal("completion going back", 0, model.confirm(32'h0000_0E2B));
+
+    // A credit that opens a window below one MSS owes an update
+    model.ack_seen(32'h0000_0E2C, 16'd213);
+    expect_equal("small credit", 0, model.credit(32'hFFFF_FF01 + 32'd100));
+    expect_equal("window after the small credit", 313, model.window());
+    expect_equal("credit opening the window", 1, model.credit(32'h0000_0E2C));
+    expect_equal("window after the credit", 4096, model.window());
+    model.ack_seen(32'h0000_0E2C, 16'd4096);
+    expect_equal("credit into an open window", 0, model.credit(32'h0000_0F00));
+
+    // Islands: four held, a fifth dropped
+    for (int i = 0; i < 4; i++) begin
+      out = model.segment(segment(32'h0000_0F2C + 32'(200 * i), 100, RxFlagAck, 106));
+      expect_equal($sformatf("island %0d", i), RX_HELD, out.result);
+    end
+    out = model.segment(segment(32'h0000_1800, 100, RxFlagAck, 106));
+    expect_outcome("fifth island", out, RX_OOO_DROP, RX_ACK_IMMEDIATE, 32'h0000_0E2C, 4308);
+    out = model.segment(segment(32'h0000_0F90, 100, RxFlagAck, 106));
+    expect_equal("segment joining two islands", RX_HELD, out.result);
+    expect_equal("islands after the join", 3, model.islands.size());
+    expect_equal("OOO_DROP", 1, model.counts.ooo_drop);
+    expect_equal("out-of-order segments held", 6, model.counts.conn_ooo_held);
+
+    // RST at rcv_nxt stops the connection
+    out = model.segment(segment(32'h0000_0E2D, 0, RxFlagRst, 50));
+    expect_equal("RST away from rcv_nxt", RX_EXCEPTION, out.result);
+    expect_equal("RST away from rcv_nxt reason", RX_EXC_UNCLASSIFIED, out.reason);
+    out = model.segment(segment(32'h0000_0E2C, 0, RxFlagRst | RxFlagAck, 50));
+    expect_equal("RST at rcv_nxt reason", RX_EXC_RST, out.reason);
+    out = model.segment(segment(32'h0000_0E2C, 100, RxFlagAck, 107));
+    expect_outcome("data after RST", out, RX_STOPPED, RX_ACK_NONE, 32'h0000_0E2C, 4308);
+
+    // SYN, URG and FIN, then an exception without a credit
+    model = new(32'h0000_0000, 32'h0000_0001, 32'h0000_0001, 16, 4'd2, 1448, 1'b0, 32'd0);
+    expect_equal("scaled window", 16384, model.window());
+    out = model.segment(segment(32'h0000_0001, 0, RxFlagSyn | RxFlagAck, 0));
+    expect_equal("SYN reason", RX_EXC_SYN, out.reason);
+    out = model.segment(segment(32'h0000_0001, 10, RxFlagUrg | RxFlagAck, 0));
+    expect_equal("URG reason", RX_EXC_URG, out.reason);
+    expect_equal("URG data not taken", 32'h0000_0001, model.rcv_nxt);
+    model.set_exception_credits(0);
+    out = model.segment(segment(32'h0000_0001, 0, RxFlagFin | RxFlagAck, 0));
+    expect_equal("FIN without a credit", RX_EXC_DROP, out.result);
+    expect_equal("EXC_DROP", 1, model.counts.exc_drop);
+    model.set_exception_credits(1);
+    out = model.segment(segment(32'h0000_0001, 0, RxFlagFin | RxFlagAck, 0));
+    expect_equal("FIN reason", RX_EXC_FIN, out.reason);
+    out = model.segment(segment(32'h0000_0001, 0, RxFlagFin | RxFlagAck, 0));
+    expect_equal("segment after FIN", RX_STOPPED, out.result);
+
+    // Placement failure: rollback and pause, then resume
+    model = new(32'h0000_0000, 32'h0000_0001, 32'h0000_0001, 20, 4'd0, 1000, 1'b0, 32'd0);
+    out = model.segment(segment(32'h0000_0001, 3000, RxFlagAck, 0));
+    expect_equal("confirmed part", 1, model.confirm(32'h0000_0201));
+    model.rollback(32'h0000_0201, 1'b1);
+    out = model.segment(segment(32'h0000_0201, 100, RxFlagAck, 0));
+    expect_equal("segment while paused", RX_STOPPED, out.result);
+    model.resume();
+    out = model.segment(segment(32'h0000_0201, 100, RxFlagAck | RxFlagPsh, 0));
+    expect_outcome("resent after resume", out, RX_ACCEPTED, RX_ACK_IMMEDIATE, 32'h0000_0265, 16'hFFFF);
+  endtask
+
+  // LOOPBACK ENGINE
+  // A stand-in for the engine: its own rx_model, a byte ring, delayed ACKs on a
+  // timer and ACK frames built here in the ackgen layout.
+  typedef struct {
+    bytes_t          data;
+    bit              mac_error;
+    longint unsigned due;
+  } wire_t;
+
+  function automatic bytes_t build_ack(peer_cfg_t cfg, rx_model engine, longint unsigned cycle,
+                                       longint unsigned ts_cycles);
+    bytes_t frame;
+    int unsigned l3;
+    int unsigned l4;
+    int unsigned sacks;
+    int unsigned options;
+    logic [31:0] sum;
+    sacks = cfg.sack_ok ? ((engine.islands.size() > 3) ? 3 : engine.islands.size()) : 0;
+    options = (cfg.ts_on ? 12 : 0) + ((sacks != 0) ? 4 + 8 * sacks : 0);
+
+    put_bytes(frame, 128'(cfg.peer_mac), 6);
+    put_bytes(frame, 128'(cfg.local_mac), 6);
+    if (cfg.vlan_count >= 1) begin
+      put16(frame, cfg.outer_tpid);
+      put16(frame, cfg.outer_tci);
+    end
+    if (cfg.vlan_count == 2) begin
+      put16(frame, cfg.inner_tpid);
+      put16(frame, cfg.inner_tci);
+    end
+    put16(frame, cfg.ipv6 ? 16'h86DD : 16'h0800);
+    l3 = frame.size();
+    if (cfg.ipv6) begin
+      put32(frame, {4'd6, cfg.traffic_class, cfg.flow_label});
+      put16(frame, 16'(20 + options));
+      frame.push_back(8'd6);
+      frame.push_back(cfg.hop_limit);
+      put_bytes(frame, cfg.local_addr, 16);
+      put_bytes(frame, cfg.remote_addr, 16);
+    end else begin
+      frame.push_back(8'h45);
+      frame.push_back(cfg.traffic_class);
+      put16(frame, 16'(40 + options));
+      put16(frame, 16'h0000);
+      put16(frame, 16'h4000);
+      frame.push_back(cfg.hop_limit);
+      frame.push_back(8'd6);
+      put16(frame, 16'h0000);
+      put_bytes(frame, cfg.local_addr, 4);
+      put_bytes(frame, cfg.remote_addr, 4);
+      set16(frame, l3 + 10, fold_invert(sum16(frame, l3, l3 + 20, 0)));
+    end
+    l4 = frame.size();
+    put16(frame, cfg.local_port);
+    put16(frame, cfg.remote_port);
+    put32(frame, cfg.iss + 32'd1);
+    put32(frame, engine.rcv_nxt);
+    frame.push_back(8'((5 + options / 4) << 4));
+    frame.push_back(RxFlagAck);
+    put16(frame, engine.window());
+    put32(frame, 32'h0);
+    if (cfg.ts_on) begin
+      put32(frame, 32'h0101_080A);
+      put32(frame, cfg.ts_offset + 32'(cycle / ts_cycles));
+      put32(frame, engine.ts_recent);
+    end
+    if (sacks != 0) begin
+      put16(frame, 16'h0101);
+      frame.push_back(8'd5);
+      frame.push_back(8'(2 + 8 * sacks));
+      for (int i = 0; i < int'(sacks); i++) begin
+        put32(frame, engine.islands[engine.islands.size()-1-i].start);
+        put32(frame, engine.islands[engine.islands.size()-1-i].stop);
+      end
+    end
+    sum = peer_pseudo_sum(cfg.ipv6, cfg.local_addr, cfg.remote_addr, frame.size() - l4);
+    set16(frame, l4 + 16, fold_invert(sum16(frame, l4, frame.size(), sum)));
+    while (frame.size() < 60) frame.push_back(8'h00);
+    peer_append_fcs(frame);
+    return frame;
+  endfunction
+
+  // Ring offset (s - IRS - 1) mod size, worked out here apart from the model
+  function automatic int unsigned ring_index(peer_cfg_t cfg, logic [31:0] seq);
+    logic [31:0] offset;
+    offset = seq - cfg.irs - 32'd1;
+    return int'(offset[29:0]) % (1 << cfg.rcv_ring_log2);
+  endfunction
+
+  function automatic string tool_status(int status);
+    return (status == 0) ? "passed" : $sformatf("failed (status %0d)", status);
+  endfunction
+
+  task automatic run_loop(int unsigned variant);
+    peer_cfg_t       cfg;
+    peer_shape_t     shape;
+    peer_timing_t    timing;
+    flt_peer         peer;
+    peer_net         net;
+    rx_model         engine;
+    pcap_writer      egress_pcap;
+    pcap_writer      ingress_pcap;
+    wire_t           to_engine[$];
+    wire_t           to_peer[$];
+    logic [7:0]      ring[];
+    logic [31:0]     consumed;
+    rx_counts_t      seen;
+    rx_counts_t      expected;
+    longint unsigned cycle;
+    longint unsigned delayed_due;
+    longint unsigned limit;
+    int unsigned     stream_bytes;
+    int unsigned     gap;
+    int unsigned     per_mille;
+    int unsigned     consume_every;
+    int unsigned     acks_sent;
+    bit              delayed;
+    string           egress_path;
+    string           ingress_path;
+    int              status;
+
+    cfg = base_cfg();
+    shape = '{min_frame: 64, max_frame: 1518, full_percent: 50, psh: PEER_PSH_RANDOM, psh_percent: 10};
+    timing = '{rto_cycles: 6000, ack_cycles: 600, ts_cycles: 5000, peer_ts_cycles: 533};
+    stream_bytes = 400_000;
+    per_mille = 15;
+    consume_every = 500;
+    gap = 12;
+    unique case (variant)
+      0: begin
+        cfg.mss = 8948;
+        shape.min_frame = 64;
+        shape.max_frame = 9018;
+        shape.full_percent = 30;
+        stream_bytes = 2_000_000;
+        gap = 40;
+      end
+      1: begin
+        cfg.ipv6 = 1'b1;
+        cfg.vlan_count = 2;
+        cfg.outer_tpid = 16'h88A8;
+        cfg.remote_addr = 128'hFD00_0000_0000_0000_0000_0000_0000_0002;
+        cfg.local_addr = 128'hFD00_0000_0000_0000_0000_0000_0000_0001;
+        cfg.flow_label = 20'h12345;
+        cfg.traffic_class = 8'h28;
+        cfg.ts_on = 1'b0;
+        cfg.mss = 1428;
+        shape.min_frame = 64;
+        shape.max_frame = 300;
+        shape.full_percent = 5;
+        shape.psh = PEER_PSH_LAST;
+        stream_bytes = 120_000;
+      end
+      default: begin
+        // small ring across the sequence wrap: credits, window updates and zero-window probes
+        cfg.irs = 32'hFFFF_8000;
+        cfg.rcv_ring_log2 = 13;
+        cfg.rcv_wscale = 4'd0;
+        cfg.vlan_count = 1;
+        cfg.mss = 1000;
+        shape.max_frame = 1100;
+        shape.psh = PEER_PSH_NEVER;
+        consume_every = 4000;
+        stream_bytes = 150_000;
+      end
+    endcase
+
+    peer = new(cfg, $sformatf("peer%0d", variant));
+    peer.set_shape(shape);
+    peer.set_timing(timing);
+    for (int fault = 1; fault < PEER_FAULT_COUNT; fault++) peer.set_fault_rate(peer_fault_e'(fault), per_mille);
+    peer.write(stream_bytes);
+    if (variant == 1) peer.send_control(RxFlagFin);
+    net = new;
+    net.add(peer);
+    engine = new(cfg.irs, cfg.irs + 32'd1, cfg.irs + 32'd1, cfg.rcv_ring_log2, cfg.rcv_wscale,
+                 cfg.mss, cfg.ts_on, cfg.peer_ts_start);
+    ring = new[1 << cfg.rcv_ring_log2];
+    consumed = cfg.irs + 32'd1;
+    seen = '{default: 0};
+    egress_path = $sformatf("%s/loop%0d_egress.pcap", BuildDir, variant);
+    ingress_path = $sformatf("%s/loop%0d_ingress.pcap", BuildDir, variant);
+    egress_pcap = new(egress_path);
+    ingress_pcap = new(ingress_path);
+    if (!egress_pcap.is_open() || !ingress_pcap.is_open()) error("pcap files did not open");
+    delayed = 1'b0;
+    delayed_due = 0;
+    acks_sent = 0;
+    limit = 40_000_000;
+
+    for (cycle = 1; cycle < limit; cycle++) begin
+      bit send_now;
+      send_now = 1'b0;
+
+      // Peer to engine, fixed latency
+      if (cycle % gap == 0) begin
+        peer_frame frame;
+        frame = net.next_frame(cfg.port, cycle);
+        if (frame != null) begin
+          ingress_pcap.write(frame.data, cycle);
+          to_engine.push_back('{data: frame.data, mac_error: frame.mac_error, due: cycle + 50});
+        end
+      end
+
+      // Engine receive
+      while (to_engine.size() != 0 && to_engine[0].due <= cycle) begin
+        wire_t item;
+        byte_q_t frame;
+        flt_pkg::hdr_desc_t desc;
+        flt_pkg::verdict_t verdict;
+        parse_care_t care;
+        rx_segment_t segment;
+        rx_outcome_t out;
+        bit fresh[];
+        int unsigned start;
+        item = to_engine.pop_front();
+        frame = as_byte_q(item.data);
+        parse_frame(frame, '0, item.mac_error, desc, verdict, care);
+        seen.rx_frames++;
+        if (item.mac_error) segment.check = RX_CHECK_MAC;
+        else if (!verdict.fcs_ok) segment.check = RX_CHECK_FCS;
+        else if (!verdict.len_ok || verdict.truncated) segment.check = RX_CHECK_LENGTH;
+        else if (!verdict.ip_csum_ok) segment.check = RX_CHECK_IP;
+        else if (!verdict.l4_csum_ok) segment.check = RX_CHECK_L4;
+        else segment.check = RX_CHECK_OK;
+        unique case (segment.check)
+          RX_CHECK_MAC:    seen.rx_mac_error++;
+          RX_CHECK_FCS:    seen.rx_bad_fcs++;
+          RX_CHECK_LENGTH: seen.rx_bad_length++;
+          RX_CHECK_IP:     seen.rx_bad_ip_csum++;
+          RX_CHECK_L4:     seen.rx_bad_l4_csum++;
+          default: ;
+        endcase
+        if (segment.check inside {RX_CHECK_MAC, RX_CHECK_FCS, RX_CHECK_LENGTH}) begin
+          void'(engine.segment(segment));
+          continue;
+        end
+        segment.seq = desc.tcp.seq;
+        segment.payload_len = desc.payload_len;
+        segment.flags = desc.tcp.flags[7:0];
+        segment.ts_valid = desc.tcp.ts_valid;
+        segment.ts_val = desc.tcp.ts_val;
+        fresh = new[segment.payload_len];
+        foreach (fresh[i]) fresh[i] = !engine.received(segment.seq + 32'(i));
+        out = engine.segment(segment);
+        if (out.result == RX_ACCEPTED || out.result == RX_HELD) begin
+          // The payload offset is copied to a plain variable first: Verilator 5.052
+          // silently drops this write when the index holds the packed struct member.
+          start = desc.payload_offset;
+          foreach (fresh[i]) if (fresh[i]) ring[ring_index(cfg, segment.seq + 32'(i))] = frame[start+i];
+        end
+        if (out.ack == RX_ACK_IMMEDIATE) send_now = 1'b1;
+        else if (out.ack == RX_ACK_DELAYED && !delayed) begin
+          delayed = 1'b1;
+          delayed_due = cycle + 3000;
+        end
+      end
+
+      // Host consumes the confirmed bytes and returns credit
+      if (cycle % consume_every == 0 && engine.rcv_nxt != consumed) begin
+        for (logic [31:0] s = consumed; s != engine.rcv_nxt; s++) begin
+          if (ring[ring_index(cfg, s)] !== peer.stream_byte(s)) begin
+            error($sformatf("loop %0d ring byte %h is %h, peer sent %h", variant, s,
+                            ring[ring_index(cfg, s)], peer.stream_byte(s)));
+            break;
+          end
+        end
+        checks++;
+        peer.check_completion(engine.rcv_nxt);
+        consumed = engine.rcv_nxt;
+        if (engine.credit(consumed)) send_now = 1'b1;
+        peer.credit(consumed);
+      end
+
+      // ACKs, immediate or on the delayed timer
+      if (delayed && cycle >= delayed_due) send_now = 1'b1;
+      if (send_now) begin
+        bytes_t ack;
+        ack = build_ack(cfg, engine, cycle, timing.ts_cycles);
+        engine.ack_seen(engine.rcv_nxt, engine.window());
+        to_peer.push_back('{data: ack, mac_error: 1'b0, due: cycle + 80});
+        delayed = 1'b0;
+        acks_sent++;
+      end
+      while (to_peer.size() != 0 && to_peer[0].due <= cycle) begin
+        wire_t item;
+        item = to_peer.pop_front();
+        egress_pcap.write(item.data, cycle);
+        if (!net.egress(item.data, cfg.port, cycle)) error("loop ACK not claimed by its peer");
+      end
+      net.tick(cycle);
+      if (net.done() && to_engine.size() == 0 && to_peer.size() == 0 && !delayed) break;
+    end
+
+    net.final_check();
+    egress_pcap.close();
+    ingress_pcap.close();
+    if (cycle >= limit) error($sformatf("loop %0d did not finish", variant));
+
+    // Counters from this engine's own parse against the model's prediction
+    expected = net.counts();
+    expect_equal("loop RX_FRAMES", expected.rx_frames, seen.rx_frames);
+    expect_equal("loop RX_MAC_ERROR", expected.rx_mac_error, seen.rx_mac_error);
+    expect_equal("loop RX_BAD_FCS", expected.rx_bad_fcs, seen.rx_bad_fcs);
+    expect_equal("loop RX_BAD_LENGTH", expected.rx_bad_length, seen.rx_bad_length);
+    expect_equal("loop RX_BAD_IP_CSUM", expected.rx_bad_ip_csum, seen.rx_bad_ip_csum);
+    expect_equal("loop RX_BAD_L4_CSUM", expected.rx_bad_l4_csum, seen.rx_bad_l4_csum);
+    expect_equal("loop payload bytes", expected.conn_payload_bytes, engine.counts.conn_payload_bytes);
+    expect_equal("loop stream end", peer.stream_end(), engine.rcv_nxt);
+    if (variant == 1) expect_equal("loop FIN taken", 1, engine.fin_seen);
+    for (int fault = 1; fault < PEER_FAULT_COUNT; fault++) begin
+      if (peer_fault_e'(fault) == PEER_FAULT_BAD_IP_CSUM && cfg.ipv6) continue;
+      if (peer.faults[fault] == 0) error($sformatf("loop %0d never injected %s", variant,
+                                                    peer_fault_e'(fault)));
+    end
+    $display("loop %0d: %0d bytes in %0d frames, %0d resends, %0d ACKs, %0d cycles, faults %p",
+             variant, stream_bytes, peer.frames_sent, peer.resends, acks_sent, cycle, peer.faults);
+    errors += peer.errors;
+
+    // tshark over the egress capture must pass, and over the faulty ingress one must not
+    status = $system($sformatf("scripts/pcap_check.sh %s", egress_path));
+    checks++;
+    if (status != 0) error($sformatf("pcap_check over %s %s", egress_path, tool_status(status)));
+    status = $system($sformatf("scripts/pcap_check.sh -r 1000000 %s > %s/loop%0d_ingress_check.log",
+                               ingress_path, BuildDir, variant));
+    checks++;
+    if (status == 0) error($sformatf("pcap_check passed the faulty capture %s", ingress_path));
+  endtask
+
+  // CHECKER SELF-TEST
+  // Wrong ACKs handed to a quiet peer must each be flagged.
+  task automatic test_checks();
+    peer_cfg_t cfg;
+    flt_peer peer;
+    rx_model engine;
+    peer_frame frame;
+    bytes_t ack;
+    longint unsigned cycle;
+    int unsigned errors_before;
+    string label;
+
+    cfg = base_cfg();
+    cfg.irs = 32'h0000_1000;
+    cfg.mss = 1000;
+    for (int trial = 0; trial < 9; trial++) begin
+      peer = new(cfg, "checked");
+      peer.quiet = 1'b1;
+      peer.set_shape('{min_frame: 1054, max_frame: 1054, full_percent: 100, psh: PEER_PSH_NEVER,
+                       psh_percent: 0});
+      peer.write(4000);
+      engine = new(cfg.irs, cfg.irs + 32'd1, cfg.irs + 32'd1, cfg.rcv_ring_log2, cfg.rcv_wscale,
+                   cfg.mss, cfg.ts_on, cfg.peer_ts_start);
+      cycle = 100;
+      repeat (2) begin
+        frame = peer.next_frame(cycle);
+        void'(engine.segment('{seq: frame.seq, payload_len: frame.payload_len, flags: frame.flags,
+                               ts_valid: 1'b1, ts_val: frame.ts_val, check: RX_CHECK_OK}));
+      end
+      ack = build_ack(cfg, engine, cycle, 5000);
+      unique case (trial)
+        0: label = "clean ACK";
+        1: begin
+          label = "ACK past the data sent";
+          set16(ack, 42, 16'(peer_get16(ack, 42) + 1));
+        end
+        2: begin
+          label = "window off by one";
+          set16(ack, 48, peer_get16(ack, 48) + 16'd1);
+        end
+        3: begin
+          label = "TSecr never sent";
+          set16(ack, 64, peer_get16(ack, 64) ^ 16'h0100);
+        end
+        4: begin
+          label = "TSval ahead of the clock";
+          set16(ack, 58, peer_get16(ack, 58) + 16'h0010);
+        end
+        5: begin
+          label = "PSH and FIN in an ACK";
+          ack[47] = 8'h19;
+        end
+        6: label = "IPv4 checksum";
+        7: label = "FCS";
+        default: label = "ACK going back";
+      endcase
+      if (trial >= 1 && trial <= 6) begin
+        // Fix up the checksums of the changed header, or break the IPv4 one on purpose
+        repeat (4) void'(ack.pop_back());
+        set16(ack, 50, 16'h0000);
+        set16(ack, 50, fold_invert(sum16(ack, 34, 66, peer_pseudo_sum(0, cfg.local_addr, cfg.remote_addr, 32))));
+        if (trial == 6) ack[25] = ack[25] ^ 8'h01;
+        peer_append_fcs(ack);
+      end
+      if (trial == 7) ack[ack.size()-1] = ack[ack.size()-1] ^ 8'h80;
+      if (trial == 8) begin
+        void'(peer.egress(ack, cfg.port, cycle));
+        set16(ack, 42, 16'(peer_get16(ack, 42) - 1));
+        repeat (4) void'(ack.pop_back());
+        set16(ack, 50, 16'h0000);
+        set16(ack, 50, fold_invert(sum16(ack, 34, 66, peer_pseudo_sum(0, cfg.local_addr, cfg.remote_addr, 32))));
+        peer_append_fcs(ack);
+      end
+      errors_before = peer.errors;
+      if (!peer.egress(ack, cfg.port, cycle)) error({"check self-test: ", label, " not claimed"});
+      checks++;
+      if (trial == 0 && peer.errors != 0) begin
+        error($sformatf("check self-test: clean ACK flagged: %s", peer.messages[0]));
+      end else if (trial != 0 && peer.errors == errors_before) begin
+        error({"check self-test: ", label, " not flagged"});
+      end else if (trial != 0) begin
+        $display("flagged %s: %s", label, peer.messages[$]);
+      end
+    end
+
+    // A duplicate owes an immediate ACK; none sent makes tick report it
+    peer = new(cfg, "late");
+    peer.quiet = 1'b1;
+    peer.set_timing('{rto_cycles: 1000000, ack_cycles: 100, ts_cycles: 5000, peer_ts_cycles: 533});
+    peer.set_shape('{min_frame: 100, max_frame: 100, full_percent: 0, psh: PEER_PSH_EVERY, psh_percent: 0});
+    peer.write(10);
+    frame = peer.next_frame(10);
+    peer.tick(200);
+    checks++;
+    if (peer.errors != 1) error("late PSH ACK not reported");
+  endtask
+
+  // MAIN
+  initial begin
+    string test;
+    int unsigned seed;
+    int unsigned variant;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "cases";
+    if (!$value$plusargs("variant=%d", variant)) variant = 0;
+    void'($urandom(seed));
+    void'($system({"mkdir -p ", BuildDir}));
+
+    unique case (test)
+      "cases":     test_cases();
+      "reference": test_reference();
+      "loop":      run_loop(variant);
+      "checks":    test_checks();
+      default:     error({"unknown test ", test});
+    endcase
+
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks != 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

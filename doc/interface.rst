@@ -699,7 +699,8 @@ below it.
 Exception ring
 ~~~~~~~~~~~~~~
 
-The host posts entries with an empty buffer of at least 9,216 bytes and advances ``EX_PROD``. The engine
+The host posts entries with an empty buffer of at least 9,216 bytes, aligned to 32 bytes, and advances
+``EX_PROD``. The engine
 fills them in order, each with one frame and a snapshot of the connection state, and advances ``EX_CONS``.
 The number of posted, unfilled entries is the exception credit.
 
@@ -807,9 +808,10 @@ The receive counters follow these rules:
 In-order data is placed into the receive ring. Out-of-order data is held in up to four islands per
 connection and placed when the hole before it fills. The engine acknowledges every second full-sized
 segment, immediately on PSH, and after host credits that open the window. No ACK, pure or piggybacked,
-covers a byte that is not yet confirmed in host memory. RST, FIN, SYN on an established connection, URG
-and segments the slow path cannot classify go to the exception ring, and the connection then stops
-accepting data until the host retrieves or aborts it.
+covers a byte that is not yet confirmed in host memory. Every ACK advertises (credit + ring size - ACK
+number) >> receive window scale, saturated to 16 bits, for the ACK number it carries. RST, FIN, SYN on an
+established connection, URG and segments the slow path cannot classify go to the exception ring. After an
+accepted RST or FIN at rcv_nxt the connection stops accepting data until the host retrieves or aborts it.
 
 Errors and containment
 ----------------------

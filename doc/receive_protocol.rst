@@ -14,7 +14,7 @@ Ring bytes and pointers
 -----------------------
 
 flt_place is the only writer of ring data. Stream byte s is placed at ring
-offset (s - initial sequence) mod ring size, so a byte written again with the
+offset (s - IRS - 1) mod ring size, so a byte written again with the
 peer's value changes nothing, and a byte written from a frame that later fails
 is repaired by the next clean write of the same sequence number. A ring byte
 belongs to flt_place until the confirmed pointer passes it, and to the host

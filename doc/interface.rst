@@ -303,12 +303,13 @@ All registers are 32 bits. Reserved bits read as zero and must be written as zer
      - ``IRQ_MOD_COUNT``
      - RW
      - 1
-     - [15:0] receive completions per interrupt
+     - [15:0] receive completions per interrupt; 0 acts as 1
    * - 0x02C
      - ``IRQ_MOD_TIME``
      - RW
      - 0
-     - [15:0] ticks after the first unsignalled completion before the interrupt is raised anyway; 0 disables
+     - [15:0] ticks after the write response of the first unsignalled completion before the interrupt is
+       raised anyway; either raise restarts the count and the timer; 0 disables
    * - 0x030
      - ``IRQ_STATUS``
      - W1C
@@ -538,7 +539,9 @@ producer and consumer counts. Entry i sits at ``base + (i mod entries) * entry s
 when producer minus consumer equals the number of entries. A record the engine writes carries a phase bit
 in its last byte, which is 1 on the first pass through the ring and flips on each wrap, so that the host
 may poll memory instead of the producer register. The engine advances a producer register only after the
-write response of the record was OKAY.
+write response of the record was OKAY. The engine reads a host-posted entry (command, exception or
+pass-through) as soon as the producer count covers it, so an entry must be complete before its doorbell is
+written.
 
 Command ring
 ~~~~~~~~~~~~
@@ -556,7 +559,7 @@ in ring order, and writes one command completion for each.
    * - 1
      - reserved
    * - 2 to 3
-     - connection number, [11:0]
+     - connection number; a value of the connection count or more is refused with BAD_CONN
    * - 4 to 7
      - tag, returned in the completion
    * - 8 to 15
@@ -569,7 +572,9 @@ in ring order, and writes one command completion for each.
 INSTALL reads the connection block and installs the connection. MODIFY reads the block and changes the
 fields its mask selects. RESUME restarts a connection paused by a placement error, from the receive state
 the error left. RETRIEVE removes the connection and writes its state back into the block. ABORT removes the
-connection and frees its buffers without writing the block.
+connection and frees its buffers without writing the block. RETRIEVE and ABORT read bytes 0 to 63 of the
+connection block for the tuple, so the host must leave them as they were at install. A failed block read
+or write is answered with an AXI_ERROR completion before the queue stops.
 
 Connection block
 ~~~~~~~~~~~~~~~~
@@ -633,6 +638,8 @@ Connection block
    * - 196 to 199
      - confirmed receive sequence written by RETRIEVE
 
+RETRIEVE writes bytes 64 to 107, 120, 140 to 147 and 192 to 199. The other bytes keep what the host wrote.
+
 Byte rings
 ~~~~~~~~~~
 
@@ -661,7 +668,8 @@ Command completion
    * - 4 to 7
      - tag
    * - 8
-     - connection generation after the command
+     - connection generation after the command, 0 when the command was refused before it reached the
+       connection state (BAD_OPCODE, number out of range, AXI_ERROR on the block read)
    * - 15
      - [7] phase
 
@@ -730,6 +738,12 @@ The number of posted, unfilled entries is the exception credit.
    * - 127
      - [7] phase (in the state's unused top bit)
 
+An entry whose buffer address is not a multiple of 32 stops the ring as an AXI error does. The engine writes
+the frame's bytes up to the buffer length, and the frame length field gives the whole frame. Bytes 0 to 15
+are never written, and the other reserved bytes are written as zero. A record is written only after every
+write of its frame returned OKAY. The exception credit counts posted entries that the engine has read and
+not yet filled, and the engine reads at most four entries ahead of the records it has written.
+
 Pass-through receive ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -756,6 +770,9 @@ entry is posted, such frames are dropped and counted in ``PASS_DROP``.
      - check status: [0] IP header checksum good, [1] L4 checksum good, [2] length good
    * - 31
      - [7] phase
+
+The buffer rules of the exception ring apply. A frame read with an uncorrectable segment-buffer error is
+written with check status 0.
 
 Pass-through transmit ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -844,7 +861,10 @@ Errors and containment
      - transmission of that connection pauses and an error completion is written
    * - SLVERR or DECERR on an exception, pass-through, completion or command write or read
      - queue
-     - that queue stops, ``ERR_CAUSE`` names it, ``irq_o`` rises if ERROR is unmasked; recovery is by reset
+     - that queue stops, ``ERR_CAUSE`` names it, ``irq_o`` rises if ERROR is unmasked; recovery is by reset.
+       A stopped exception ring gives no credits (``EXC_DROP``), a stopped pass-through ring drops frames
+       (``PASS_DROP``), and a stopped completion ring discards completions. The queue's count stays at the
+       last record written with OKAY.
    * - pool empty
      - frame
      - the reserve and stealing keep in-order data flowing; other segments are dropped and counted

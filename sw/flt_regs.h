@@ -110,6 +110,10 @@ enum flt_cmd_status {
   FLT_CMD_BAD_OPCODE  = 5
 };
 
+#define FLT_RING_ENTRY(base, log2_entries, count, entry_bytes) \
+  ((base) + ((uint64_t)((count) & ((1u << (log2_entries)) - 1u)) * (entry_bytes)))
+#define FLT_PHASE          (1u << 7)
+
 #define FLT_MODIFY_RESUME  (1u << 0)
 #define FLT_MODIFY_DIGEST  (1u << 1)
 #define FLT_MODIFY_WINDOW  (1u << 2)
@@ -124,13 +128,28 @@ struct flt_cmd {
   uint8_t  reserved1[12];
 };
 
+#define FLT_BLOCK_IPV6          (1u << 0)
+#define FLT_BLOCK_TIMESTAMPS    (1u << 1)
+#define FLT_BLOCK_SACK          (1u << 2)
+#define FLT_BLOCK_VLAN_SHIFT    3u
+#define FLT_BLOCK_VLAN_MASK     (3u << FLT_BLOCK_VLAN_SHIFT)
+
+#define FLT_DIGEST_RANGE0       (1u << 0)
+#define FLT_DIGEST_RANGE1       (1u << 1)
+
+#define FLT_STATE_FIN           (1u << 0)
+#define FLT_STATE_RST           (1u << 1)
+#define FLT_STATE_PAUSED        (1u << 2)
+#define FLT_STATE_QUARANTINED   (1u << 3)
+
+/* Little-endian except the IP and MAC addresses, which are in network order */
 struct flt_conn_block {
   uint8_t  remote_addr[16];
   uint8_t  local_addr[16];
-  uint8_t  remote_port[2];   /* network order */
-  uint8_t  local_port[2];    /* network order */
+  uint16_t remote_port;
+  uint16_t local_port;
   uint8_t  mac_port;
-  uint8_t  flags;            /* [0] IPv6, [1] timestamps, [2] SACK permitted, [4:3] VLAN tags */
+  uint8_t  flags;            /* FLT_BLOCK_* */
   uint16_t outer_tci;
   uint8_t  peer_mac[6];
   uint8_t  local_mac[6];
@@ -167,10 +186,10 @@ struct flt_conn_block {
   uint32_t digest0_end;
   uint32_t digest1_start;
   uint32_t digest1_end;
-  uint8_t  digest_flags;
+  uint8_t  digest_flags;     /* FLT_DIGEST_* */
   uint8_t  reserved4[15];
-  uint32_t state_flags;
-  uint32_t confirmed_seq;
+  uint32_t state_flags;      /* FLT_STATE_*, written by RETRIEVE */
+  uint32_t confirmed_seq;    /* written by RETRIEVE */
   uint8_t  reserved5[56];
 };
 
@@ -257,6 +276,9 @@ _Static_assert(sizeof(struct flt_exception_entry) == 128, "exception entry is 12
 _Static_assert(sizeof(struct flt_pass_rx_entry) == 32, "pass-through receive entry is 32 bytes");
 _Static_assert(sizeof(struct flt_pass_tx_entry) == 16, "pass-through transmit entry is 16 bytes");
 
+_Static_assert(offsetof(struct flt_conn_block, remote_port) == 32, "port offset");
+_Static_assert(offsetof(struct flt_conn_block, outer_tci) == 38, "outer TCI offset");
+_Static_assert(offsetof(struct flt_conn_block, flow_label) == 60, "flow label offset");
 _Static_assert(offsetof(struct flt_conn_block, irs) == 64, "IRS offset");
 _Static_assert(offsetof(struct flt_conn_block, rcv_nxt) == 72, "rcv_nxt offset");
 _Static_assert(offsetof(struct flt_conn_block, snd_wscale) == 88, "window scale offset");
@@ -272,6 +294,9 @@ _Static_assert(offsetof(struct flt_conn_block, digest0_start) == 160, "digest ra
 _Static_assert(offsetof(struct flt_conn_block, digest_flags) == 176, "digest flags offset");
 _Static_assert(offsetof(struct flt_conn_block, state_flags) == 192, "state flags offset");
 _Static_assert(offsetof(struct flt_conn_block, confirmed_seq) == 196, "confirmed sequence offset");
+_Static_assert(offsetof(struct flt_cmd, block_addr) == 8, "block address offset");
+_Static_assert(offsetof(struct flt_cmd, modify_mask) == 16, "modify mask offset");
+_Static_assert(offsetof(struct flt_cmd_completion, generation) == 8, "generation offset");
 _Static_assert(offsetof(struct flt_exception_entry, reason) == 16, "exception reason offset");
 _Static_assert(offsetof(struct flt_exception_entry, state) == 64, "state snapshot offset");
 _Static_assert(offsetof(struct flt_pass_rx_entry, frame_length) == 16, "pass-through frame length offset");

@@ -5,41 +5,70 @@ module flt_ctrl_regs
     parameter cfg_t CFG = CFG_100G,
     localparam int unsigned QuarIndexBits = $clog2(CFG.conn_count / 32)
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // APB4 completer
-    input  logic [   ApbAddrBits-1:0] paddr_i,
-    input  logic                      psel_i,
-    input  logic                      penable_i,
-    input  logic                      pwrite_i,
-    input  logic [               2:0] pprot_i,
-    input  logic [              31:0] pwdata_i,
-    input  logic [               3:0] pstrb_i,
-    output logic                      pready_o,
-    output logic [              31:0] prdata_o,
-    output logic                      pslverr_o,
+    input logic [ApbAddrBits-1:0] paddr_i,
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [2:0] pprot_i,
+    input logic [31:0] pwdata_i,
+    input logic [3:0] pstrb_i,
+    output logic pready_o,
+    output logic [31:0] prdata_o,
+    output logic pslverr_o,
     // configuration
-    output logic                      enable_o,
-    output logic [         BufBits:0] pool_count_o     [Pools],
-    output logic [               2:0] admit_log2_o,
-    output logic [              15:0] tick_cycles_o,
-    output logic [              15:0] frag_timeout_o,
-    output logic [              15:0] irq_mod_count_o,
-    output logic [              15:0] irq_mod_time_o,
-    output logic [              15:0] ts_div_o,
+    output logic enable_o,
+    output logic [BufBits:0] pool_count_o[Pools],
+    output logic [2:0] admit_log2_o,
+    output logic [15:0] tick_cycles_o,
+    output logic [15:0] frag_timeout_o,
+    output logic [15:0] irq_mod_count_o,
+    output logic [15:0] irq_mod_time_o,
+    output logic [15:0] ts_div_o,
     // status
-    input  logic                      init_done_i,
-    input  logic                      cfg_error_i,
-    input  logic                      cmd_idle_i,
+    input logic init_done_i,
+    input logic cfg_error_i,
+    input logic cmd_idle_i,
+    // host rings
+    output ring_cfg_t cmd_ring_o,
+    output ring_cfg_t cc_ring_o,
+    output ring_cfg_t rc_ring_o,
+    output ring_cfg_t ex_ring_o,
+    output ring_cfg_t pr_ring_o,
+    output ring_cfg_t pt_ring_o,
+    output logic [31:0] cmd_prod_o,
+    output logic [31:0] cc_cons_o,
+    output logic [31:0] rc_cons_o,
+    output logic [31:0] ex_prod_o,
+    output logic [31:0] pr_prod_o,
+    output logic [31:0] pt_prod_o,
+    input logic [31:0] cmd_cons_i,
+    input logic [31:0] cc_prod_i,
+    input logic [31:0] rc_prod_i,
+    input logic [31:0] ex_cons_i,
+    input logic [31:0] pr_cons_i,
+    input logic [31:0] pt_cons_i,
+    // doorbells; the APB write waits while ready is low
+    output logic credit_valid_o,
+    input logic credit_ready_i,
+    output doorbell_t credit_o,
+    output logic send_tail_valid_o,
+    input logic send_tail_ready_i,
+    output doorbell_t send_tail_o,
+    // per-connection counter window
+    output logic [15:0] conn_ctr_sel_o,  // counter index and connection
+    input logic [31:0] conn_ctr_data_i,
     // quarantine bitmap, one word a cycle after its index
-    output logic [QuarIndexBits-1:0]  quar_index_o,
-    input  logic [              31:0] quar_word_i,
-    input  logic [         ConnBits:0] quar_count_i,
+    output logic [QuarIndexBits-1:0] quar_index_o,
+    input logic [31:0] quar_word_i,
+    input logic [ConnBits:0] quar_count_i,
     // events
-    input  logic [ CounterIncBits-1:0] counter_inc_i    [GlobalCounters],
-    input  logic [     IrqSources-1:0] irq_event_i,
-    input  logic [     ErrCauses-1:0] err_event_i,
-    output logic                      irq_o
+    input logic [CounterIncBits-1:0] counter_inc_i[GlobalCounters],
+    input logic [IrqSources-1:0] irq_event_i,
+    input logic [ErrCauses-1:0] err_event_i,
+    output logic irq_o
 );
 
   // REGISTER OFFSETS
@@ -59,11 +88,30 @@ module flt_ctrl_regs
   localparam logic [ApbAddrBits-1:0] AddrIrqMask = 16'h0034;
   localparam logic [ApbAddrBits-1:0] AddrErrCause = 16'h0038;
   localparam logic [ApbAddrBits-1:0] AddrTsDiv = 16'h003C;
+  localparam logic [ApbAddrBits-1:0] AddrCmdRing = 16'h0040;
+  localparam logic [ApbAddrBits-1:0] RingBaseLo = 16'h0000;
+  localparam logic [ApbAddrBits-1:0] RingBaseHi = 16'h0004;
+  localparam logic [ApbAddrBits-1:0] RingSize = 16'h0008;
+  localparam logic [ApbAddrBits-1:0] RingProd = 16'h000C;
+  localparam logic [ApbAddrBits-1:0] RingCons = 16'h0010;
   localparam logic [ApbAddrBits-1:0] AddrCounterBase = 16'h0100;
   localparam logic [ApbAddrBits-1:0] AddrCounterEnd = 16'h0180;  // spare slots read as zero
   localparam int unsigned CounterIndexBits = 5;
+  localparam logic [ApbAddrBits-1:0] AddrConnCtrSel = 16'h0180;
+  localparam logic [ApbAddrBits-1:0] AddrConnCtrData = 16'h0184;
   localparam logic [ApbAddrBits-1:0] AddrQuarCount = 16'h0188;
   localparam logic [ApbAddrBits-1:0] AddrQuarBase = 16'h1000;
+  localparam logic [ApbAddrBits-1:0] AddrQuarEnd = 16'h1200;
+  localparam logic [ApbAddrBits-1:0] AddrSendTail = 16'h4000;
+  localparam logic [ApbAddrBits-1:0] AddrRxCredit = 16'h8000;
+  localparam logic [ApbAddrBits-1:0] AddrDoorbellEnd = 16'hC000;
+  localparam int unsigned Rings = 6;
+  localparam int unsigned RingCmd = 0;
+  localparam int unsigned RingCc = 1;
+  localparam int unsigned RingRc = 2;
+  localparam int unsigned RingEx = 3;
+  localparam int unsigned RingPr = 4;
+  localparam int unsigned RingPt = 5;
 
   localparam logic [31:0] IdValue = 32'h464C_5401;
 
@@ -84,12 +132,14 @@ module flt_ctrl_regs
   assign counter_window = (word_addr >= AddrCounterBase) && (word_addr < AddrCounterEnd);
   assign counter_index = CounterIndexBits'((word_addr - AddrCounterBase) >> 2);
 
-  // The bitmap word is looked up in the setup phase, so it is ready for the access phase
+  // The bitmap word is looked up in the setup phase, so it is ready for the access phase. The window
+  // keeps its full size in the reduced builds, where the words past the bitmap read as zero.
   logic quar_window;
+  logic quar_in_range;
 
-  assign quar_window = (word_addr >= AddrQuarBase)
-      && (word_addr < AddrQuarBase + ApbAddrBits'(4 * (CFG.conn_count / 32)));
-  assign quar_index_o = QuarIndexBits'((word_addr - AddrQuarBase) >> 2);
+  assign quar_window   = (word_addr >= AddrQuarBase) && (word_addr < AddrQuarEnd);
+  assign quar_in_range = word_addr < AddrQuarBase + ApbAddrBits'(4 * (CFG.conn_count / 32));
+  assign quar_index_o  = QuarIndexBits'((word_addr - AddrQuarBase) >> 2);
 
   // READY AFTER RESET
   // The flop clears with the reset, so an access started while the logic is in reset waits.
@@ -103,7 +153,27 @@ module flt_ctrl_regs
     end
   end
 
-  assign pready_o = ready_q;
+  // DOORBELLS
+  // A doorbell write is offered in its access phase and completes in the cycle the unit takes it.
+  // Connections past CFG.conn_count exist only in the reduced builds and are refused.
+  logic     tail_window;
+  logic     credit_window;
+  conn_id_t doorbell_id;
+  logic     doorbell_in_range;
+  logic     doorbell_write;
+
+  assign tail_window = (word_addr >= AddrSendTail) && (word_addr < AddrRxCredit);
+  assign credit_window = (word_addr >= AddrRxCredit) && (word_addr < AddrDoorbellEnd);
+  assign doorbell_id = word_addr[ConnBits+1:2];
+  assign doorbell_in_range = 32'(doorbell_id) < CFG.conn_count;
+  assign doorbell_write = psel_i && penable_i && ready_q && pwrite_i && full_strobe && doorbell_in_range;
+
+  assign send_tail_valid_o = doorbell_write && tail_window;
+  assign send_tail_o = '{id: doorbell_id, value: pwdata_i};
+  assign credit_valid_o = doorbell_write && credit_window;
+  assign credit_o = '{id: doorbell_id, value: pwdata_i};
+
+  assign pready_o = ready_q && !(send_tail_valid_o && !send_tail_ready_i) && !(credit_valid_o && !credit_ready_i);
 
   // CONFIGURATION REGISTERS
   logic enable_q;
@@ -119,8 +189,54 @@ module flt_ctrl_regs
   logic [IrqSources-1:0] irq_mask_q;
   logic [ErrCauses-1:0] err_cause_q;
   logic config_write;
+  logic [31:0] ring_base_lo_q[Rings];
+  logic [31:0] ring_base_hi_q[Rings];
+  logic [4:0] ring_size_q[Rings];
+  logic [31:0] host_count_q[Rings];  // the host's own index of each ring
+  logic [ConnBits-1:0] ctr_conn_q;
+  logic [3:0] ctr_index_q;
+  logic ring_write;
+  logic [2:0] ring_index;
+  logic [ApbAddrBits-1:0] ring_field;
+  logic ring_frozen;
+  logic host_count_field;
 
   assign config_write = write_access && full_strobe && !enabled_once_q;
+
+  // Ring blocks are 32 bytes apart from 0x040. The command ring keeps its base and size once enabled.
+  assign ring_index = 3'((word_addr - AddrCmdRing) >> 5);
+  assign ring_field = word_addr & 16'h001F;
+  assign ring_write = write_access && full_strobe && word_addr >= AddrCmdRing && word_addr < AddrCounterBase
+      && ring_field <= RingCons;
+  assign ring_frozen = ring_index == 3'(RingCmd) && enabled_once_q;
+  assign host_count_field = (ring_index == 3'(RingCc) || ring_index == 3'(RingRc)) ? ring_field == RingCons :
+      ring_field == RingProd;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int ring = 0; ring < Rings; ring++) begin
+        ring_base_lo_q[ring] <= '0;
+        ring_base_hi_q[ring] <= '0;
+        ring_size_q[ring]    <= '0;
+        host_count_q[ring]   <= '0;
+      end
+      ctr_conn_q  <= '0;
+      ctr_index_q <= '0;
+    end else begin
+      if (ring_write) begin
+        unique case (ring_field)
+          RingBaseLo: if (!ring_frozen) ring_base_lo_q[ring_index] <= pwdata_i;
+          RingBaseHi: if (!ring_frozen) ring_base_hi_q[ring_index] <= pwdata_i;
+          RingSize: if (!ring_frozen) ring_size_q[ring_index] <= pwdata_i[4:0];
+          default: if (host_count_field) host_count_q[ring_index] <= pwdata_i;
+        endcase
+      end
+      if (write_access && full_strobe && word_addr == AddrConnCtrSel) begin
+        ctr_conn_q  <= pwdata_i[ConnBits-1:0];
+        ctr_index_q <= pwdata_i[19:16];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,9 +262,9 @@ module flt_ctrl_regs
           AddrPool0: pool_count_q[0] <= pwdata_i[BufBits:0];
           AddrPool1: pool_count_q[1] <= pwdata_i[BufBits:0];
           AddrPool2: pool_count_q[2] <= pwdata_i[BufBits:0];
-          AddrTick: tick_q <= pwdata_i[15:0];
+          AddrTick:  tick_q <= pwdata_i[15:0];
           AddrTsDiv: ts_div_q <= pwdata_i[15:0];
-          default: ;
+          default:   ;
         endcase
       end
       if (write_access && full_strobe) begin
@@ -168,7 +284,7 @@ module flt_ctrl_regs
   // A new event wins over a clear of the same bit in the same cycle, so no event is lost. ERROR reads
   // as set while any error cause is, and clears with the causes.
   logic [IrqSources-1:0] irq_clear;
-  logic [ErrCauses-1:0] err_clear;
+  logic [ ErrCauses-1:0] err_clear;
   logic [IrqSources-1:0] irq_set;
 
   assign irq_clear = (write_access && full_strobe && word_addr == AddrIrqStatus)
@@ -180,17 +296,19 @@ module flt_ctrl_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
-      err_cause_q <= '0;
+      err_cause_q  <= '0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      err_cause_q <= (err_cause_q & ~err_clear) | err_event_i;
+      err_cause_q  <= (err_cause_q & ~err_clear) | err_event_i;
     end
   end
 
   logic [IrqSources-1:0] irq_status_view;
   logic irq_q;
 
-  assign irq_status_view = {(irq_status_q[IrqSources-1] || (|err_cause_q)), irq_status_q[IrqSources-2:0]};
+  assign irq_status_view = {
+    (irq_status_q[IrqSources-1] || (|err_cause_q)), irq_status_q[IrqSources-2:0]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,20 +338,26 @@ module flt_ctrl_regs
   logic [31:0] read_data;
   logic decode_hit;
   logic read_only;
+  logic write_refused;
   logic [31:0] build_word;
+  logic [31:0] engine_count[Rings];
+
+  assign engine_count[RingCmd] = cmd_cons_i;
+  assign engine_count[RingCc] = cc_prod_i;
+  assign engine_count[RingRc] = rc_prod_i;
+  assign engine_count[RingEx] = ex_cons_i;
+  assign engine_count[RingPr] = pr_cons_i;
+  assign engine_count[RingPt] = pt_cons_i;
 
   assign build_word = {
-    8'd0,
-    8'($clog2(CFG.seg_rows)),
-    8'($clog2(CFG.conn_count)),
-    4'd0,
-    4'(CFG.num_ports)
+    8'd0, 8'($clog2(CFG.seg_rows)), 8'($clog2(CFG.conn_count)), 4'd0, 4'(CFG.num_ports)
   };
 
   always_comb begin
     read_data = '0;
     decode_hit = 1'b1;
     read_only = 1'b0;
+    write_refused = 1'b0;
     unique case (word_addr)
       AddrId: begin
         read_data = IdValue;
@@ -264,12 +388,30 @@ module flt_ctrl_regs
         read_data = 32'(quar_count_i);
         read_only = 1'b1;
       end
+      AddrConnCtrSel: read_data = {12'd0, ctr_index_q, 4'd0, ctr_conn_q};
+      AddrConnCtrData: begin
+        read_data = conn_ctr_data_i;
+        read_only = 1'b1;
+      end
       default: begin
-        if (counter_window) begin
+        if (word_addr >= AddrCmdRing && word_addr < AddrCounterBase && ring_field <= RingCons) begin
+          unique case (ring_field)
+            RingBaseLo: read_data = ring_base_lo_q[ring_index];
+            RingBaseHi: read_data = ring_base_hi_q[ring_index];
+            RingSize:   read_data = 32'(ring_size_q[ring_index]);
+            default: begin
+              read_data = host_count_field ? host_count_q[ring_index] : engine_count[ring_index];
+              read_only = !host_count_field;
+            end
+          endcase
+        end else if (tail_window || credit_window) begin
+          read_data = '0;
+          write_refused = !doorbell_in_range;
+        end else if (counter_window) begin
           read_data = (32'(counter_index) < GlobalCounters) ? counter_q[counter_index] : '0;
           read_only = 1'b1;
         end else if (quar_window) begin
-          read_data = quar_word_i;
+          read_data = quar_in_range ? quar_word_i : '0;
           read_only = 1'b1;
         end else begin
           decode_hit = 1'b0;
@@ -279,7 +421,7 @@ module flt_ctrl_regs
   end
 
   assign prdata_o = read_access ? read_data : '0;
-  assign pslverr_o = access && (!decode_hit || (pwrite_i && (read_only || !full_strobe)));
+  assign pslverr_o = access && (!decode_hit || (pwrite_i && (read_only || write_refused || !full_strobe)));
 
   // CONFIGURATION OUTPUTS
   assign enable_o = enable_q;
@@ -291,6 +433,29 @@ module flt_ctrl_regs
   assign irq_mod_time_o = irq_mod_time_q;
   assign ts_div_o = ts_div_q;
 
+  for (genvar ring = 0; ring < Rings; ring++) begin : g_ring
+    ring_cfg_t ring_cfg;
+
+    assign ring_cfg = '{
+            base: {ring_base_hi_q[ring], ring_base_lo_q[ring]},
+            log2_entries: ring_size_q[ring]
+        };
+  end
+
+  assign cmd_ring_o = g_ring[RingCmd].ring_cfg;
+  assign cc_ring_o = g_ring[RingCc].ring_cfg;
+  assign rc_ring_o = g_ring[RingRc].ring_cfg;
+  assign ex_ring_o = g_ring[RingEx].ring_cfg;
+  assign pr_ring_o = g_ring[RingPr].ring_cfg;
+  assign pt_ring_o = g_ring[RingPt].ring_cfg;
+  assign cmd_prod_o = host_count_q[RingCmd];
+  assign cc_cons_o = host_count_q[RingCc];
+  assign rc_cons_o = host_count_q[RingRc];
+  assign ex_prod_o = host_count_q[RingEx];
+  assign pr_prod_o = host_count_q[RingPr];
+  assign pt_prod_o = host_count_q[RingPt];
+  assign conn_ctr_sel_o = {ctr_index_q, ctr_conn_q};
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_penable_after_setup :
@@ -298,10 +463,30 @@ module flt_ctrl_regs
 
   a_stable_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      psel_i && penable_i && !pready_o |=> $stable(paddr_i) && $stable(pwrite_i));
+      psel_i && penable_i && !pready_o |=> $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ));
 
   a_irq_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(irq_o));
+
+  a_tail_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_tail_valid_o && !send_tail_ready_i |=> send_tail_valid_o && $stable(
+      send_tail_o
+  ));
+
+  a_credit_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_valid_o && !credit_ready_i |=> credit_valid_o && $stable(
+      credit_o
+  ));
+
+  a_doorbell_completes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (send_tail_valid_o && send_tail_ready_i) || (credit_valid_o && credit_ready_i) |-> pready_o);
 `endif
 
 endmodule

@@ -1,2 +1,2 @@
-rtl/top/flt_ctrl_regs.sv
+-f rtl/top/flt_ctrl.f
 dv/unit/ctrl_regs/tb_ctrl_regs.sv

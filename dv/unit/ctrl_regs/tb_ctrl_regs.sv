@@ -26,7 +26,13 @@ module tb_ctrl_regs;
   localparam logic [15:0] AddrErrCause = 16'h038;
   localparam logic [15:0] AddrTsDiv = 16'h03C;
   localparam logic [15:0] AddrCounters = 16'h100;
+  localparam logic [15:0] AddrCmdRing = 16'h040;
+  localparam logic [15:0] AddrConnCtrSel = 16'h180;
+  localparam logic [15:0] AddrConnCtrData = 16'h184;
+  localparam logic [15:0] AddrSendTail = 16'h4000;
+  localparam logic [15:0] AddrRxCredit = 16'h8000;
   localparam logic [15:0] AddrQuarCount = 16'h188;
+  localparam int unsigned Rings = 6;
   localparam logic [15:0] AddrQuarantine = 16'h1000;
 
   localparam logic [31:0] IdValue = 32'h464C_5401;
@@ -37,24 +43,32 @@ module tb_ctrl_regs;
     ACC_RO,
     ACC_W1C,
     ACC_UNMAPPED,
-    ACC_ABSENT      // in the map, but owned by a unit this block does not serve yet
+    ACC_TAIL,       // SEND_TAIL window, write only
+    ACC_CREDIT      // RX_CREDIT window, write only
   } access_e;
 
   typedef struct packed {
-    logic                                 enable;
-    logic [Pools-1:0][PoolBits-1:0]       pool;
-    logic [2:0]                           admit;
-    logic [15:0]                          tick;
-    logic [15:0]                          frag_timeout;
-    logic [15:0]                          mod_count;
-    logic [15:0]                          mod_time;
-    logic [15:0]                          ts_div;
-    logic [IrqSources-1:0]                irq;
-    logic [IrqSources-1:0]                mask;
-    logic [ErrCauses-1:0]                 err;
-    logic [GlobalCounters-1:0][31:0]      counters;
-    logic [2:0]                           status;
-    logic [ConnBits:0]                    quar_count;
+    logic                            enable;
+    logic [Pools-1:0][PoolBits-1:0]  pool;
+    logic [2:0]                      admit;
+    logic [15:0]                     tick;
+    logic [15:0]                     frag_timeout;
+    logic [15:0]                     mod_count;
+    logic [15:0]                     mod_time;
+    logic [15:0]                     ts_div;
+    logic [IrqSources-1:0]           irq;
+    logic [IrqSources-1:0]           mask;
+    logic [ErrCauses-1:0]            err;
+    logic [GlobalCounters-1:0][31:0] counters;
+    logic [2:0]                      status;
+    logic [ConnBits:0]               quar_count;
+    logic [Rings-1:0][31:0]          base_lo;
+    logic [Rings-1:0][31:0]          base_hi;
+    logic [Rings-1:0][4:0]           size;
+    logic [Rings-1:0][31:0]          host_count;
+    logic [Rings-1:0][31:0]          engine_count;
+    logic [31:0]                     ctr_sel;
+    logic [31:0]                     ctr_data;
   } model_t;
 
   // CLOCK AND DUT
@@ -90,6 +104,17 @@ module tb_ctrl_regs;
   logic [IrqSources-1:0] irq_event;
   logic [ErrCauses-1:0] err_event;
   logic irq;
+  ring_cfg_t ring_out[Rings];
+  logic [31:0] host_count_out[Rings];
+  logic [31:0] engine_count_in[Rings];
+  logic credit_valid;
+  logic credit_ready;
+  doorbell_t credit;
+  logic tail_valid;
+  logic tail_ready;
+  doorbell_t tail;
+  logic [15:0] ctr_sel;
+  logic [31:0] ctr_data;
 
   initial begin
     clk = 1'b0;
@@ -99,36 +124,62 @@ module tb_ctrl_regs;
   flt_ctrl_regs #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .paddr_i        (paddr),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .pprot_i        (pprot),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pready_o       (pready),
-      .prdata_o       (prdata),
-      .pslverr_o      (pslverr),
-      .enable_o       (enable),
-      .pool_count_o   (pool_count),
-      .admit_log2_o   (admit_log2),
-      .tick_cycles_o  (tick_cycles),
-      .frag_timeout_o (frag_timeout),
-      .irq_mod_count_o(irq_mod_count),
-      .irq_mod_time_o (irq_mod_time),
-      .ts_div_o       (ts_div),
-      .init_done_i    (init_done),
-      .cfg_error_i    (cfg_error),
-      .cmd_idle_i     (cmd_idle),
-      .quar_index_o   (quar_index),
-      .quar_word_i    (quar_word),
-      .quar_count_i   (quar_count),
-      .counter_inc_i  (counter_inc),
-      .irq_event_i    (irq_event),
-      .err_event_i    (err_event),
-      .irq_o          (irq)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .paddr_i          (paddr),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .pprot_i          (pprot),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pready_o         (pready),
+      .prdata_o         (prdata),
+      .pslverr_o        (pslverr),
+      .enable_o         (enable),
+      .pool_count_o     (pool_count),
+      .admit_log2_o     (admit_log2),
+      .tick_cycles_o    (tick_cycles),
+      .frag_timeout_o   (frag_timeout),
+      .irq_mod_count_o  (irq_mod_count),
+      .irq_mod_time_o   (irq_mod_time),
+      .ts_div_o         (ts_div),
+      .init_done_i      (init_done),
+      .cfg_error_i      (cfg_error),
+      .cmd_idle_i       (cmd_idle),
+      .cmd_ring_o       (ring_out[0]),
+      .cc_ring_o        (ring_out[1]),
+      .rc_ring_o        (ring_out[2]),
+      .ex_ring_o        (ring_out[3]),
+      .pr_ring_o        (ring_out[4]),
+      .pt_ring_o        (ring_out[5]),
+      .cmd_prod_o       (host_count_out[0]),
+      .cc_cons_o        (host_count_out[1]),
+      .rc_cons_o        (host_count_out[2]),
+      .ex_prod_o        (host_count_out[3]),
+      .pr_prod_o        (host_count_out[4]),
+      .pt_prod_o        (host_count_out[5]),
+      .cmd_cons_i       (engine_count_in[0]),
+      .cc_prod_i        (engine_count_in[1]),
+      .rc_prod_i        (engine_count_in[2]),
+      .ex_cons_i        (engine_count_in[3]),
+      .pr_cons_i        (engine_count_in[4]),
+      .pt_cons_i        (engine_count_in[5]),
+      .credit_valid_o   (credit_valid),
+      .credit_ready_i   (credit_ready),
+      .credit_o         (credit),
+      .send_tail_valid_o(tail_valid),
+      .send_tail_ready_i(tail_ready),
+      .send_tail_o      (tail),
+      .conn_ctr_sel_o   (ctr_sel),
+      .conn_ctr_data_i  (ctr_data),
+      .quar_index_o     (quar_index),
+      .quar_word_i      (quar_word),
+      .quar_count_i     (quar_count),
+      .counter_inc_i    (counter_inc),
+      .irq_event_i      (irq_event),
+      .err_event_i      (err_event),
+      .irq_o            (irq)
   );
 
   // QUARANTINE BITMAP
@@ -140,7 +191,9 @@ module tb_ctrl_regs;
   int unsigned errors = 0;
   int unsigned reads_checked = 0;
   int unsigned writes_checked = 0;
-  int unsigned absent_hits = 0;
+  int unsigned doorbells_checked = 0;
+  int unsigned doorbell_waits = 0;
+  int unsigned doorbell_handshakes = 0;
   longint unsigned cycle = 0;
   longint unsigned watchdog = 64'd2_000_000;
 
@@ -158,7 +211,8 @@ module tb_ctrl_regs;
 
   // REFERENCE MODEL
   function automatic logic [31:0] build_value();
-    return 32'(CFG.num_ports) | (32'($clog2(CFG.conn_count)) << 8) | (32'($clog2(CFG.seg_rows)) << 16);
+    return 32'(CFG.num_ports) | (32'($clog2(CFG.conn_count)) << 8) |
+        (32'($clog2(CFG.seg_rows)) << 16);
   endfunction
 
   function automatic model_t reset_model();
@@ -186,9 +240,15 @@ module tb_ctrl_regs;
     endcase
     if (word >= AddrCounters && word <= 16'h17C) return ACC_RO;
     if (word >= AddrQuarantine && word <= 16'h11FC) return ACC_RO;
-    if (word >= 16'h040 && word <= 16'h050) return ACC_ABSENT;
-    if (word >= 16'h060 && word <= 16'h0F0 && word[4:0] <= 5'h10) return ACC_ABSENT;
-    if (word == 16'h180 || word == 16'h184 || word >= 16'h4000 && word <= 16'hBFFC) return ACC_ABSENT;
+    if (word >= AddrCmdRing && word < AddrCounters && word[4:0] <= 5'h10) begin
+      int unsigned ring = (word - AddrCmdRing) / 32;
+      if (word[4:0] <= 5'h08) return ring == 0 ? ACC_RW_FROZEN : ACC_RW;
+      return (word[4:0] == 5'h0C) == (ring != 1 && ring != 2) ? ACC_RW : ACC_RO;
+    end
+    if (word == AddrConnCtrSel) return ACC_RW;
+    if (word == AddrConnCtrData) return ACC_RO;
+    if (word >= AddrSendTail && word < AddrRxCredit) return ACC_TAIL;
+    if (word >= AddrRxCredit && word < 16'hC000) return ACC_CREDIT;
     return ACC_UNMAPPED;
   endfunction
 
@@ -210,7 +270,19 @@ module tb_ctrl_regs;
       int unsigned index = (word - AddrQuarantine) / 4;
       return index < QuarWords ? bitmap[index] : 32'h0;
     end
+    if (word >= AddrCmdRing && word < AddrCounters && word[4:0] <= 5'h10) begin
+      int unsigned ring = (word - AddrCmdRing) / 32;
+      unique case (word[4:0])
+        5'h00:   return state.base_lo[ring];
+        5'h04:   return state.base_hi[ring];
+        5'h08:   return 32'(state.size[ring]);
+        default: return decode(addr) == ACC_RW ? state.host_count[ring] : state.engine_count[ring];
+      endcase
+    end
+    if (word >= AddrSendTail && word < 16'hC000) return 32'h0;
     unique case (word)
+      AddrConnCtrSel: return state.ctr_sel;
+      AddrConnCtrData: return state.ctr_data;
       AddrId: return IdValue;
       AddrBuild: return build_value();
       AddrCtrl: return 32'(state.enable);
@@ -268,57 +340,131 @@ module tb_ctrl_regs;
         if (irq_lags[lag] && irq !== irq_history[lag]) irq_lags[lag] = 1'b0;
       end
       if (irq_lags == '0) begin
-        fail($sformatf("irq_o %b fits no constant lag (expected now %b, history %b)", irq, irq_history[0],
-                       irq_history));
+        fail($sformatf(
+             "irq_o %b fits no constant lag (expected now %b, history %b)",
+             irq,
+             irq_history[0],
+             irq_history
+             ));
         irq_lags = 3'b111;
       end
 
-      if (enable !== model.enable) fail($sformatf("enable_o %b, expected %b", enable, model.enable));
+      if (enable !== model.enable)
+        fail($sformatf("enable_o %b, expected %b", enable, model.enable));
       for (int pool = 0; pool < Pools; pool++) begin
         if (pool_count[pool] !== model.pool[pool])
-          fail($sformatf("pool_count_o[%0d] %0d, expected %0d", pool, pool_count[pool], model.pool[pool]));
+          fail($sformatf(
+               "pool_count_o[%0d] %0d, expected %0d", pool, pool_count[pool], model.pool[pool]));
       end
-      if (admit_log2 !== model.admit) fail($sformatf("admit_log2_o %0d, expected %0d", admit_log2, model.admit));
-      if (tick_cycles !== model.tick) fail($sformatf("tick_cycles_o %0d, expected %0d", tick_cycles, model.tick));
+      if (admit_log2 !== model.admit)
+        fail($sformatf("admit_log2_o %0d, expected %0d", admit_log2, model.admit));
+      if (tick_cycles !== model.tick)
+        fail($sformatf("tick_cycles_o %0d, expected %0d", tick_cycles, model.tick));
       if (frag_timeout !== model.frag_timeout)
         fail($sformatf("frag_timeout_o %0d, expected %0d", frag_timeout, model.frag_timeout));
       if (irq_mod_count !== model.mod_count)
         fail($sformatf("irq_mod_count_o %0d, expected %0d", irq_mod_count, model.mod_count));
       if (irq_mod_time !== model.mod_time)
         fail($sformatf("irq_mod_time_o %0d, expected %0d", irq_mod_time, model.mod_time));
-      if (ts_div !== model.ts_div) fail($sformatf("ts_div_o %0d, expected %0d", ts_div, model.ts_div));
+      if (ts_div !== model.ts_div)
+        fail($sformatf("ts_div_o %0d, expected %0d", ts_div, model.ts_div));
+      for (int ring = 0; ring < Rings; ring++) begin
+        if (ring_out[ring].base !== {model.base_hi[ring], model.base_lo[ring]}
+            || ring_out[ring].log2_entries !== model.size[ring])
+          fail($sformatf(
+               "ring %0d configuration %h, expected base %h size %0d",
+               ring,
+               ring_out[ring],
+               {
+                 model.base_hi[ring], model.base_lo[ring]
+               },
+               model.size[ring]
+               ));
+        if (host_count_out[ring] !== model.host_count[ring])
+          fail($sformatf(
+               "ring %0d host index %0d, expected %0d",
+               ring,
+               host_count_out[ring],
+               model.host_count[ring]
+               ));
+      end
+      if (ctr_sel !== {model.ctr_sel[19:16], model.ctr_sel[11:0]})
+        fail($sformatf(
+             "conn_ctr_sel_o 0x%04h, expected 0x%04h",
+             ctr_sel,
+             {
+               model.ctr_sel[19:16], model.ctr_sel[11:0]
+             }
+             ));
 
       // Completed transfer
       next = model;
       done = psel && penable && pready === 1'b1;
       if (done) begin
         kind = decode(paddr);
-        allowed = !pwrite || (pstrb == 4'hF && kind inside {ACC_RW, ACC_RW_FROZEN, ACC_W1C});
-        if (kind == ACC_ABSENT) begin
-          absent_hits++;
-          if (absent_hits <= 3)
-            $display("NOTE: 0x%04h (%s) answered pslverr %b, prdata 0x%08h", paddr, pwrite ? "write" : "read",
-                     pslverr, prdata);
-        end else begin
-          if (pslverr !== (kind == ACC_UNMAPPED || !allowed))
-            fail($sformatf("%s 0x%04h strb %h: pslverr %b, expected %b", pwrite ? "write" : "read", paddr, pstrb,
-                           pslverr, kind == ACC_UNMAPPED || !allowed));
+        allowed = !pwrite || (pstrb == 4'hF && kind inside {ACC_RW, ACC_RW_FROZEN, ACC_W1C})
+            || (pstrb == 4'hF && kind inside {ACC_TAIL, ACC_CREDIT} && paddr[13:2] < CFG.conn_count);
+        if (pslverr !== (kind == ACC_UNMAPPED || !allowed))
+          fail($sformatf(
+               "%s 0x%04h strb %h: pslverr %b, expected %b",
+               pwrite ? "write" : "read",
+               paddr,
+               pstrb,
+               pslverr,
+               kind == ACC_UNMAPPED || !allowed
+               ));
+
+        // A doorbell write completes exactly in the cycle its unit takes it
+        if (pwrite && allowed && kind inside {ACC_TAIL, ACC_CREDIT}) begin
+          logic valid;
+          logic ready;
+          doorbell_t bell;
+          valid = kind == ACC_TAIL ? tail_valid : credit_valid;
+          ready = kind == ACC_TAIL ? tail_ready : credit_ready;
+          bell  = kind == ACC_TAIL ? tail : credit;
+          if (!(valid && ready))
+            fail($sformatf("doorbell write 0x%04h completed without a handshake", paddr));
+          else if (bell.id != paddr[13:2] || bell.value != pwdata)
+            fail($sformatf("doorbell 0x%04h carried id %0d value 0x%08h", paddr, bell.id, bell.value
+                 ));
+          doorbells_checked++;
         end
-        if (!pwrite && kind inside {ACC_RO, ACC_RW, ACC_RW_FROZEN, ACC_W1C}) begin
+        if (!pwrite && kind inside {ACC_RO, ACC_RW, ACC_RW_FROZEN, ACC_W1C, ACC_TAIL, ACC_CREDIT}) begin
           lag0 = read_value(model, paddr);
           lag1 = read_value(model_prev, paddr);
           hits = {prdata === lag1, prdata === lag0};
           if ((hits & read_lags) == '0) begin
-            fail($sformatf("read 0x%04h got 0x%08h, expected 0x%08h (state of the previous cycle 0x%08h)", paddr,
-                           prdata, read_lags[0] ? lag0 : lag1, lag1));
+            fail($sformatf(
+                 "read 0x%04h got 0x%08h, expected 0x%08h (state of the previous cycle 0x%08h)",
+                 paddr,
+                 prdata,
+                 read_lags[0] ? lag0 : lag1,
+                 lag1
+                 ));
           end else if (lag0 != lag1) begin
             read_lags &= hits;
           end
           reads_checked++;
         end
-        if (pwrite && kind != ACC_UNMAPPED && kind != ACC_ABSENT && allowed) begin
+        if (pwrite && kind != ACC_UNMAPPED && allowed) begin
+          logic [15:0] word;
+          word = {paddr[15:2], 2'b00};
           writes_checked++;
-          unique case ({paddr[15:2], 2'b00})
+          if (word >= AddrCmdRing && word < AddrCounters && (kind == ACC_RW || kind == ACC_RW_FROZEN && !model.enable))
+          begin
+            int unsigned ring;
+            ring = (word - AddrCmdRing) / 32;
+            unique case (word[4:0])
+              5'h00:   next.base_lo[ring] = pwdata;
+              5'h04:   next.base_hi[ring] = pwdata;
+              5'h08:   next.size[ring] = pwdata[4:0];
+              default: next.host_count[ring] = pwdata;
+            endcase
+          end
+          if (word == AddrConnCtrSel) next.ctr_sel = pwdata & 32'h000F_0FFF;
+          unique case ({
+            paddr[15:2], 2'b00
+          })
             AddrCtrl: next.enable = pwdata[0];
             AddrAdmit: next.admit = pwdata[2:0];
             AddrFragTimeout: next.frag_timeout = pwdata[15:0];
@@ -330,7 +476,9 @@ module tb_ctrl_regs;
             default: ;
           endcase
           if (!model.enable) begin
-            unique case ({paddr[15:2], 2'b00})
+            unique case ({
+              paddr[15:2], 2'b00
+            })
               AddrPool0: next.pool[0] = pwdata[PoolBits-1:0];
               AddrPool0 + 16'h4: next.pool[1] = pwdata[PoolBits-1:0];
               AddrPool0 + 16'h8: next.pool[2] = pwdata[PoolBits-1:0];
@@ -350,6 +498,16 @@ module tb_ctrl_regs;
       end
       next.status = {cmd_idle, cfg_error, init_done};
       next.quar_count = quar_count;
+      for (int ring = 0; ring < Rings; ring++) next.engine_count[ring] = engine_count_in[ring];
+      next.ctr_data = ctr_data;
+
+      // Doorbells are offered only by a write of their window
+      if ((tail_valid || credit_valid) && !(psel && penable && pwrite && decode(
+              paddr
+          ) inside {ACC_TAIL, ACC_CREDIT}))
+        fail("doorbell offered without a write to its window");
+      if (tail_valid && !tail_ready || credit_valid && !credit_ready) doorbell_waits++;
+      doorbell_handshakes += int'(tail_valid && tail_ready) + int'(credit_valid && credit_ready);
 
       model_prev = model;
       model = next;
@@ -367,8 +525,9 @@ module tb_ctrl_regs;
   // APB MANAGER
   // Inputs change 1 ns after a rising edge and outputs are read on the edge,
   // before the edge's updates land.
-  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                     output logic [31:0] rdata, output logic slverr, output int waits);
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic slverr,
+                     output int waits);
     #1;
     psel = 1'b1;
     penable = 1'b0;
@@ -385,7 +544,7 @@ module tb_ctrl_regs;
       if (pready === 1'b1) break;
       waits++;
     end
-    rdata = prdata;
+    rdata  = prdata;
     slverr = pslverr;
     #1;
     psel = 1'b0;
@@ -394,11 +553,12 @@ module tb_ctrl_regs;
 
   task automatic apb_read(input logic [15:0] addr, output logic [31:0] rdata);
     logic slverr;
-    int waits;
+    int   waits;
     apb(1'b0, addr, 32'h0, 4'h0, rdata, slverr, waits);
   endtask
 
-  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF);
     logic [31:0] rdata;
     logic slverr;
     int waits;
@@ -419,6 +579,152 @@ module tb_ctrl_regs;
     for (int unsigned offset = 0; offset <= 16'h3C; offset += 4) apb_read(16'(offset), data);
     for (int unsigned index = 0; index < 32; index++) apb_read(AddrCounters + 16'(4 * index), data);
     apb_read(AddrQuarCount, data);
+    for (int unsigned offset = 16'h40; offset < 16'h100; offset += 4) apb_read(16'(offset), data);
+    apb_read(AddrConnCtrSel, data);
+    apb_read(AddrConnCtrData, data);
+  endtask
+
+  // DOORBELL SINKS
+  // Ready rates are in percent per cycle
+  int unsigned tail_ready_pct = 100;
+  int unsigned credit_ready_pct = 100;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_ready   <= 1'b0;
+      credit_ready <= 1'b0;
+    end else begin
+      tail_ready   <= $urandom_range(99) < tail_ready_pct;
+      credit_ready <= $urandom_range(99) < credit_ready_pct;
+    end
+  end
+
+  // TIMEBASE
+  // A second instance, driven directly, so that every divider value can be tried without a reset of
+  // the register block.
+  logic        time_enable;
+  logic [15:0] time_tick_cycles;
+  logic [15:0] time_ts_div;
+  logic        time_tick;
+  logic [31:0] time_ts;
+
+  flt_ctrl_time u_time (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .enable_i     (time_enable),
+      .tick_cycles_i(time_tick_cycles),
+      .ts_div_i     (time_ts_div),
+      .tick_o       (time_tick),
+      .ts_o         (time_ts)
+  );
+
+  // Expected: the first tick TICK_CYCLES + 1 cycles after enable rises, then one every TICK_CYCLES,
+  // and the timestamp one higher from the cycle after every TS_DIV-th tick.
+  longint unsigned enabled_cycles = 0;
+  longint unsigned ticks_seen = 0;
+  longint unsigned ticks_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      longint unsigned period;
+      longint unsigned divider;
+      bit expect_tick;
+      period = (time_tick_cycles == 0) ? 1 : longint'(time_tick_cycles);
+      divider = (time_ts_div == 0) ? 1 : longint'(time_ts_div);
+      expect_tick = enabled_cycles > period && (enabled_cycles - 1) % period == 0;
+      if (time_tick !== expect_tick)
+        fail($sformatf(
+             "tick_o %b, expected %b (%0d cycles enabled, period %0d)",
+             time_tick,
+             expect_tick,
+             enabled_cycles,
+             period
+             ));
+      if (time_ts !== 32'(ticks_seen / divider))
+        fail($sformatf(
+             "ts_o %0d, expected %0d after %0d ticks", time_ts, ticks_seen / divider, ticks_seen));
+      if (time_tick) begin
+        ticks_seen++;
+        ticks_checked++;
+      end
+      if (time_enable) enabled_cycles++;
+    end else begin
+      enabled_cycles = 0;
+      ticks_seen = 0;
+      if (time_tick !== 1'b0 || time_ts !== '0) fail("timebase active in reset");
+    end
+  end
+
+  task automatic time_trial(int unsigned period, int unsigned divider, int unsigned cycles);
+    reset_block(2);
+    time_tick_cycles = 16'(period);
+    time_ts_div = 16'(divider);
+    idle($urandom_range(5, 2));
+    time_enable = 1'b1;
+    idle(cycles);
+    time_enable = 1'b0;
+  endtask
+
+  task automatic test_timebase();
+    time_trial(533, 1000, 3000);
+    time_trial(0, 0, 40);
+    time_trial(1, 1, 40);
+    time_trial(2, 3, 200);
+    time_trial(65535, 2, 140000);
+    for (int trial = 0; trial < 12; trial++) time_trial($urandom_range(40), $urandom_range(6), 600);
+    $display("INFO: %0d timer ticks checked", ticks_checked);
+  endtask
+
+  // Ring registers before enable, with the engine indices changing between reads
+  task automatic test_rings();
+    logic [31:0] data;
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int ring = 0; ring < Rings; ring++) begin
+        for (int field = 0; field <= 16; field += 4) begin
+          apb_write(AddrCmdRing + 16'(32 * ring + field), pass == 0 ? 32'hFFFF_FFFF : $urandom);
+          apb_read(AddrCmdRing + 16'(32 * ring + field), data);
+        end
+      end
+      foreach (engine_count_in[ring]) engine_count_in[ring] = $urandom;
+      ctr_data = $urandom;
+      idle(2);
+      read_map();
+    end
+
+    // Counter select fields and the data window
+    apb_write(AddrConnCtrSel, 32'hFFFF_FFFF);
+    apb_read(AddrConnCtrSel, data);
+    for (int trial = 0; trial < 20; trial++) begin
+      apb_write(AddrConnCtrSel, $urandom);
+      ctr_data = $urandom;
+      idle(2);
+      apb_read(AddrConnCtrData, data);
+    end
+  endtask
+
+  // Doorbell writes with the units ready, slow and stalled
+  task automatic test_doorbells();
+    logic [31:0] data;
+    logic slverr;
+    int waits;
+    int unsigned longest = 0;
+    for (int pass = 0; pass < 4; pass++) begin
+      tail_ready_pct   = pass == 0 ? 100 : pass == 3 ? 2 : 40;
+      credit_ready_pct = pass == 0 ? 100 : pass == 3 ? 2 : 40;
+      for (int trial = 0; trial < 40; trial++) begin
+        logic [15:0] addr;
+        addr = ($urandom_range(1) ? AddrSendTail : AddrRxCredit) + 16'(4 * $urandom_range(4095));
+        if (trial < 4)
+          addr = trial[0] ? AddrSendTail + 16'(4 * (CFG.conn_count - 1)) : AddrRxCredit;
+        apb(1'b1, addr, $urandom, $urandom_range(7) == 0 ? 4'($urandom_range(14)) : 4'hF, data,
+            slverr, waits);
+        if (waits > longest) longest = waits;
+        if ($urandom_range(3) == 0) apb_read(addr, data);
+      end
+    end
+    tail_ready_pct   = 100;
+    credit_ready_pct = 100;
+    $display("INFO: doorbell writes waited up to %0d cycles", longest);
   endtask
 
   // EVENT DRIVER
@@ -431,16 +737,17 @@ module tb_ctrl_regs;
   always @(posedge clk) begin
     if (driver_on) begin
       logic [IrqSources-1:0] irq_next;
-      logic [ErrCauses-1:0] err_next;
+      logic [ ErrCauses-1:0] err_next;
       #1;
       for (int bit_index = 0; bit_index < IrqSources; bit_index++)
-        irq_next[bit_index] = rst_n && ($urandom_range(255) < irq_rate);
+      irq_next[bit_index] = rst_n && ($urandom_range(255) < irq_rate);
       for (int bit_index = 0; bit_index < ErrCauses; bit_index++)
-        err_next[bit_index] = rst_n && ($urandom_range(255) < err_rate);
+      err_next[bit_index] = rst_n && ($urandom_range(255) < err_rate);
       irq_event = irq_next;
       err_event = err_next;
       for (int index = 0; index < GlobalCounters; index++) begin
-        counter_inc[index] = (rst_n && $urandom_range(255) < inc_rate) ? 3'($urandom_range(7, 1)) : 3'd0;
+        counter_inc[index] = (rst_n && $urandom_range(255) < inc_rate) ? 3'($urandom_range(7, 1)) :
+            3'd0;
       end
     end
   end
@@ -478,7 +785,8 @@ module tb_ctrl_regs;
     reset_block(4);
     measure_ready();
     first_ready = ready_edge;
-    $display("INFO: pready_o first high in the cycle that ends at edge %0d after rst_ni rises", first_ready);
+    $display("INFO: pready_o first high in the cycle that ends at edge %0d after rst_ni rises",
+             first_ready);
     read_map();
 
     // Setup phase in the first cycle after the release
@@ -504,7 +812,8 @@ module tb_ctrl_regs;
       end
     join
     $display("INFO: read started during reset took %0d wait states", waits);
-    if (waits < 2) fail($sformatf("read started during reset completed after %0d wait states", waits));
+    if (waits < 2)
+      fail($sformatf("read started during reset completed after %0d wait states", waits));
     if (data !== 32'd533) fail($sformatf("TICK_CYCLES read across reset 0x%08h", data));
   endtask
 
@@ -526,8 +835,17 @@ module tb_ctrl_regs;
   task automatic test_rw();
     logic [31:0] data;
     logic [15:0] rw_regs[] = '{
-        AddrCtrl, AddrPool0, AddrPool0 + 16'h4, AddrPool0 + 16'h8, AddrAdmit, AddrTick, AddrFragTimeout,
-        AddrModCount, AddrModTime, AddrIrqMask, AddrTsDiv
+        AddrCtrl,
+        AddrPool0,
+        AddrPool0 + 16'h4,
+        AddrPool0 + 16'h8,
+        AddrAdmit,
+        AddrTick,
+        AddrFragTimeout,
+        AddrModCount,
+        AddrModTime,
+        AddrIrqMask,
+        AddrTsDiv
     };
     foreach (rw_regs[index]) begin
       if (rw_regs[index] == AddrCtrl) continue;
@@ -544,13 +862,54 @@ module tb_ctrl_regs;
   // Read-only, partial strobes, unmapped, and map entries this block leaves to other units
   task automatic test_access_rules();
     logic [31:0] data;
-    logic [15:0] ro_regs[] = '{AddrId, AddrBuild, AddrStatus, AddrCounters, 16'h168, 16'h17C, AddrQuarCount,
-                                AddrQuarantine, 16'h11FC};
-    logic [15:0] unmapped[] = '{16'h054, 16'h05C, 16'h074, 16'h18C, 16'h200, 16'h0FFC, 16'h1200, 16'h3FFC,
-                                 16'hC000, 16'hFFFC};
-    logic [15:0] absent[] = '{16'h040, 16'h04C, 16'h050, 16'h180, 16'h184, 16'h4000, 16'h8000};
-    logic [15:0] strobed[] = '{AddrCtrl, AddrPool0, AddrAdmit, AddrFragTimeout, AddrIrqMask, AddrIrqStatus,
-                                AddrErrCause, AddrTsDiv};
+    logic [15:0] ro_regs[] = '{
+        AddrId,
+        AddrBuild,
+        AddrStatus,
+        AddrCounters,
+        16'h168,
+        16'h17C,
+        AddrQuarCount,
+        AddrQuarantine,
+        16'h11FC
+    };
+    logic [15:0] unmapped[] = '{
+        16'h054,
+        16'h05C,
+        16'h074,
+        16'h18C,
+        16'h200,
+        16'h0FFC,
+        16'h1200,
+        16'h3FFC,
+        16'hC000,
+        16'hFFFC
+    };
+    logic [15:0] absent[] = '{
+        16'h040,
+        16'h04C,
+        16'h050,
+        16'h06C,
+        16'h070,
+        16'h0F0,
+        16'h0EC,
+        16'h180,
+        16'h184,
+        16'h4000,
+        16'h7FFC,
+        16'h8000,
+        16'hBFFC
+    };
+    logic [15:0] strobed[] = '{
+        AddrCtrl,
+        AddrPool0,
+        AddrAdmit,
+        AddrFragTimeout,
+        AddrIrqMask,
+        AddrIrqStatus,
+        AddrErrCause,
+        AddrTsDiv
+    };
 
     foreach (ro_regs[index]) begin
       apb_write(ro_regs[index], 32'hA5A5_A5A5);
@@ -595,6 +954,14 @@ module tb_ctrl_regs;
     end
     apb_write(AddrAdmit, 32'h5);
     apb_write(AddrFragTimeout, 32'd777);
+
+    // Only the command ring keeps its base and size
+    for (int ring = 0; ring < Rings; ring++) begin
+      for (int field = 0; field <= 16; field += 4) begin
+        apb_write(AddrCmdRing + 16'(32 * ring + field), $urandom);
+        apb_read(AddrCmdRing + 16'(32 * ring + field), data);
+      end
+    end
     apb_read(AddrAdmit, data);
     apb_read(AddrCtrl, data);
   endtask
@@ -635,12 +1002,14 @@ module tb_ctrl_regs;
       if (data[IrqError] !== 1'b1) fail($sformatf("ERROR not set by cause %0d", cause));
       apb_write(AddrIrqStatus, 32'(1 << IrqError));
       apb_read(AddrIrqStatus, data);
-      if (data[IrqError] !== 1'b1) fail($sformatf("ERROR cleared through IRQ_STATUS with cause %0d set", cause));
+      if (data[IrqError] !== 1'b1)
+        fail($sformatf("ERROR cleared through IRQ_STATUS with cause %0d set", cause));
       if (irq !== 1'b1) fail($sformatf("irq_o low with cause %0d set", cause));
       apb_write(AddrErrCause, 32'(1 << cause));
       idle(2);
       apb_read(AddrIrqStatus, data);
-      if (data[IrqError] !== 1'b0) fail($sformatf("ERROR still set after clearing cause %0d", cause));
+      if (data[IrqError] !== 1'b0)
+        fail($sformatf("ERROR still set after clearing cause %0d", cause));
       if (irq !== 1'b0) fail($sformatf("irq_o high after clearing cause %0d", cause));
     end
     apb_write(AddrIrqMask, 32'h0);
@@ -662,7 +1031,7 @@ module tb_ctrl_regs;
     step();
     irq_event = '0;
     err_event = '0;
-    penable = 1'b1;
+    penable   = 1'b1;
     if (offset == 0) begin
       if (addr == AddrIrqStatus) irq_event = 6'(1 << bit_index);
       else err_event = 8'(1 << bit_index);
@@ -692,8 +1061,9 @@ module tb_ctrl_regs;
         irq_event = '0;
         clear_with_event(AddrIrqStatus, source, offset);
         apb_read(AddrIrqStatus, data);
-        if (data[source] !== (offset >= 0)) fail($sformatf("IRQ_STATUS[%0d] %b after clear with event at %0d",
-                                                            source, data[source], offset));
+        if (data[source] !== (offset >= 0))
+          fail($sformatf(
+               "IRQ_STATUS[%0d] %b after clear with event at %0d", source, data[source], offset));
         apb_write(AddrIrqStatus, 32'h3F);
       end
     end
@@ -704,8 +1074,9 @@ module tb_ctrl_regs;
         err_event = '0;
         clear_with_event(AddrErrCause, cause, offset);
         apb_read(AddrErrCause, data);
-        if (data[cause] !== (offset >= 0)) fail($sformatf("ERR_CAUSE[%0d] %b after clear with event at %0d",
-                                                           cause, data[cause], offset));
+        if (data[cause] !== (offset >= 0))
+          fail($sformatf(
+               "ERR_CAUSE[%0d] %b after clear with event at %0d", cause, data[cause], offset));
         apb_write(AddrErrCause, 32'hFF);
       end
     end
@@ -725,7 +1096,8 @@ module tb_ctrl_regs;
       idle(2);
       apb_read(AddrErrCause, data);
       apb_read(AddrIrqStatus, data);
-      if (data[IrqError] !== 1'b0) fail($sformatf("ERROR still set after ERR_CAUSE cleared (cause %0d)", cause));
+      if (data[IrqError] !== 1'b0)
+        fail($sformatf("ERROR still set after ERR_CAUSE cleared (cause %0d)", cause));
       if (irq !== 1'b0) fail($sformatf("irq_o high after ERR_CAUSE cleared (cause %0d)", cause));
       apb_write(AddrIrqStatus, 32'h3F);
     end
@@ -752,14 +1124,15 @@ module tb_ctrl_regs;
       step();
     end
     driver_on = 1'b1;
-    inc_rate = 200;
+    inc_rate  = 200;
     repeat (400) begin
       apb_read(AddrCounters + 16'(4 * $urandom_range(GlobalCounters - 1)), data);
       if ($urandom_range(3) == 0) idle($urandom_range(3));
     end
     inc_rate = 0;
     idle(2);
-    for (int index = 0; index < GlobalCounters; index++) apb_read(AddrCounters + 16'(4 * index), data);
+    for (int index = 0; index < GlobalCounters; index++)
+      apb_read(AddrCounters + 16'(4 * index), data);
     driver_on = 1'b0;
   endtask
 
@@ -777,8 +1150,16 @@ module tb_ctrl_regs;
     logic [31:0] data;
     logic [15:0] addr;
     for (int unsigned count = 0; count < transfers; count++) begin
-      unique case ($urandom_range(9))
+      unique case ($urandom_range(
+          11
+      ))
         0, 1: apb_read(16'($urandom_range(15) * 4), data);
+        9:
+        apb_write(AddrCmdRing + 16'(4 * $urandom_range(47)), $urandom, $urandom_range(7
+                  ) == 0 ? 4'h7 : 4'hF);
+        10:
+        apb_write(($urandom_range(1) ? AddrSendTail : AddrRxCredit) + 16'(4 * $urandom_range(4095)),
+                  $urandom);
         2: apb_read(AddrCounters + 16'(4 * $urandom_range(31)), data);
         3: apb_read(AddrQuarantine + 16'(4 * $urandom_range(QuarWords - 1)), data);
         4: apb_write(AddrIrqStatus, $urandom);
@@ -803,7 +1184,11 @@ module tb_ctrl_regs;
     irq_rate = 4;
     err_rate = 2;
     inc_rate = 64;
+    tail_ready_pct = 50;
+    credit_ready_pct = 70;
     random_traffic(transfers);
+    tail_ready_pct = 100;
+    credit_ready_pct = 100;
     irq_rate = 0;
     err_rate = 0;
     inc_rate = 0;
@@ -817,9 +1202,9 @@ module tb_ctrl_regs;
     int waits;
     for (int trial = 0; trial < 8; trial++) begin
       driver_on = 1'b1;
-      irq_rate = 8;
-      err_rate = 4;
-      inc_rate = 128;
+      irq_rate  = 8;
+      err_rate  = 4;
+      inc_rate  = 128;
       apb_write(AddrIrqMask, 32'h3F);
       fork
         random_traffic(200);
@@ -866,6 +1251,11 @@ module tb_ctrl_regs;
     err_event = '0;
     foreach (counter_inc[index]) counter_inc[index] = '0;
     foreach (bitmap[word]) bitmap[word] = $urandom;
+    foreach (engine_count_in[ring]) engine_count_in[ring] = '0;
+    ctr_data = '0;
+    time_enable = 1'b0;
+    time_tick_cycles = 16'd533;
+    time_ts_div = 16'd1000;
     driver_on = 1'b0;
     idle(3);
 
@@ -879,17 +1269,24 @@ module tb_ctrl_regs;
     test_error_release();
     test_counters();
     test_quarantine();
+    test_rings();
+    test_doorbells();
     test_enable();
     test_random(3000);
     test_reset_in_traffic();
+    test_timebase();
 
-    $display("INFO: %0d reads and %0d writes checked, %0d accesses to registers of other units", reads_checked,
-             writes_checked, absent_hits);
+    $display("INFO: %0d reads and %0d writes checked, %0d doorbells", reads_checked,
+             writes_checked, doorbells_checked);
     $display("INFO: irq_o lag candidates %b (bit n is a lag of n cycles)", irq_lags);
-    $display("INFO: read data lag candidates %b (bit 0 this cycle, bit 1 the cycle before)", read_lags);
+    $display("INFO: read data lag candidates %b (bit 0 this cycle, bit 1 the cycle before)",
+             read_lags);
     if (irq_lags != 3'b001 && irq_lags != 3'b010 && irq_lags != 3'b100)
       fail($sformatf("irq_o lag not settled to one value (%b)", irq_lags));
     if (read_lags == '0) fail("read data fits neither timing");
+    if (doorbell_handshakes != doorbells_checked)
+      fail($sformatf(
+           "%0d doorbells taken for %0d doorbell writes", doorbell_handshakes, doorbells_checked));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;

@@ -1,0 +1,467 @@
+Control plane
+=============
+
+The control plane makes a connection exist. ``flt_ctrl_cmd`` fetches host
+commands from the command ring, reads connection blocks and drives the
+command ports of the lookup table, the connection pipeline, placement and the
+ACK generator. ``flt_ctrl_regs`` holds the APB register map of the interface
+specification, including the ring registers and the two doorbell windows.
+``flt_ctrl_time`` makes the timer tick and the TCP timestamp clock. The file
+list is ``rtl/top/flt_ctrl.f``.
+
+Commands are rare, so the queue carries out one command at a time and has at
+most one request open on any port. That keeps every ordering rule a matter of
+sequence, and it lets the unit hold the block it has read in one register.
+
+Command queue
+-------------
+
+Fetch
+~~~~~
+
+The queue starts only while ``run_i`` is high (``CTRL.ENABLE`` set and the
+tables initialized). A ``CMD_PROD`` written earlier is acted on as soon as
+``run_i`` rises. Whenever ``CMD_PROD`` differs from its own count, the queue
+reads the next 32-byte entry in one beat from
+``base | ((CMD_CONS mod entries) * 32)``. The ring base is aligned to the
+ring size, so the offset is ORed into it and no wide add is needed.
+``CMD_CONS`` counts entries whose fetch returned OKAY.
+
+The entry is decoded in the next cycle. An opcode other than 1 to 4 is
+answered with BAD_OPCODE, and a connection number (all 16 bits of bytes 2
+and 3) of ``CFG.conn_count`` or more with BAD_CONN. Neither touches a unit.
+The low six bits of the block address are ignored.
+
+Block read
+~~~~~~~~~~
+
+Every valid command reads its connection block before it touches any unit,
+so a read error changes nothing. INSTALL and MODIFY read bytes 0 to 191 (six
+beats), RETRIEVE and ABORT read bytes 0 to 63 (two beats), which hold the
+tuple. A block that straddles a 4 KiB page is read in two bursts, split at
+the page. The next page address is incremented in two 32-bit halves over two
+cycles, well before the second burst is issued.
+
+RETRIEVE and ABORT take the tuple for the lookup delete from the block, so
+the host must leave bytes 0 to 63 of the block as they were at install. The
+lookup table deletes by tuple alone, and a wrong tuple removes whichever
+connection owns it.
+
+Command steps
+~~~~~~~~~~~~~
+
+Each step waits for its handshake and, where the unit answers, for the
+answer. A BAD_CONN answer from the connection pipeline ends the command at
+once, except in an install rollback.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - command
+     - steps in order
+   * - INSTALL
+     - block read, ``CMD_INSTALL`` to ``flt_conn`` (its answer carries the
+       new generation), header template with that generation, ``PCTX_INSTALL``
+       with that generation, lookup insert with ``{generation, number}``,
+       completion
+   * - INSTALL refused by the lookup
+     - the steps above, then ``CMD_ABORT``, template with the abort's
+       generation, ``PCTX_REMOVE`` with it, completion DUPLICATE or
+       TABLE_FULL
+   * - MODIFY
+     - block read, ``CMD_MODIFY`` with ``resume`` equal to mask bit 0 and the
+       block fields, ``PCTX_DIGEST`` if mask bit 1 is set, completion
+   * - RETRIEVE
+     - block read, lookup delete, ``CMD_RETRIEVE``, template with the
+       generation plus one, ``PCTX_REMOVE``, block write-back, completion
+   * - ABORT
+     - block read, lookup delete, ``CMD_ABORT``, template with the new
+       generation, ``PCTX_REMOVE``, completion
+   * - bad opcode or number
+     - completion
+
+The template is written after the connection pipeline has accepted the
+install, not before, for two reasons. The template carries the generation,
+which only ``flt_conn`` knows, and an install refused for a connection in
+use must not overwrite that connection's live template. No frame can reach
+the connection before the lookup insert, which is the last step, so no frame
+meets a half-installed connection.
+
+A retrieve does not advance the generation in ``flt_conn``. The template is
+therefore written with the generation plus one, so that an ACK request of the
+retrieved connection that is still on its way is dropped as stale. The next
+install writes the template again.
+
+``PCTX_REMOVE`` answers once every write of the old generation has
+responded, with the confirmed sequence. A lookup delete that finds no entry
+is not an error, because a connection may be installed in ``flt_conn`` but
+absent from the table after a refused install. The lookup insert is refused
+as TABLE_FULL when ``lookup_full_i`` comes with ``lookup_done_i``, and as
+DUPLICATE otherwise.
+
+The release walker port stays idle. Held island chains arrive with the
+out-of-order store, and until then an abort or retrieve has no buffers to
+walk.
+
+Block fields
+~~~~~~~~~~~~
+
+Addresses and MAC addresses are in network order, every other field is
+little-endian. An IPv4 address (flag bit 0 clear) is bytes 0 to 3 of its
+field and goes to bits 31:0 of the tuple and template, with the upper bits
+zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - destination
+     - fields and block bytes
+   * - ``tuple_t``
+     - port 36 [1:0], vlan_id 38 to 39 [11:0] when the VLAN count (37
+       [4:3]) is nonzero else 0, ipv6 37 [0], remote_addr 0 to 15,
+       local_addr 16 to 31, remote_port 32 to 33, local_port 34 to 35
+   * - ``ack_template_t``
+     - port 36 [1:0], peer_mac 40 to 45, local_mac 46 to 51, vlan_count 37
+       [4:3], outer_tpid 52 to 53, outer_tci 38 to 39, inner_tpid 54 to 55,
+       inner_tci 56 to 57, ipv6 37 [0], hop_limit 58, traffic_class 59,
+       flow_label 60 to 63 [19:0], addresses and ports as the tuple, ts_on
+       37 [1], sack_ok 37 [2]
+   * - ``conn_block_t``
+     - ts_on 37 [1], sack_ok 37 [2], irs 64, iss 68, rcv_nxt 72, snd_una 76,
+       snd_nxt 80, snd_wnd 84, snd_wscale 88 [3:0], rcv_wscale 89 [3:0], mss
+       90, ts_recent 92, ts_offset 96, cwnd 100, ssthresh 104, rcv_ring_log2
+       120 [4:0], send_tail 140, rcv_credit 144
+   * - ``place_ctx_cmd_t``
+     - ring_base 112 to 119, ring_log2 120 [4:0], irs 64, rcv_nxt 72, credit
+       144, snd_una 76, digest_valid 176 [1:0], digest_start and digest_end
+       160, 164 (range 0) and 168, 172 (range 1)
+
+RETRIEVE and ABORT send ``flt_conn`` a zero block, and ``PCTX_REMOVE``
+carries only the opcode and the connection. The send ring base and size
+(bytes 128 to 136) are not used yet.
+
+Retrieve write-back
+~~~~~~~~~~~~~~~~~~~
+
+The write-back covers bytes 0 to 223 of the block in one burst (two at a
+page boundary). Only the bytes below carry strobes, and every other byte of
+the block is left as the host wrote it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - bytes
+     - value
+   * - 64 to 107
+     - irs to ssthresh from the state ``flt_conn`` returned, wscales as
+       whole bytes
+   * - 120
+     - rcv_ring_log2
+   * - 140 to 143
+     - send_tail
+   * - 144 to 147
+     - receive credit, ``rcv_limit`` minus the ring bytes
+   * - 192 to 195
+     - state flags: [0] fin_seen, [1] rst_seen, [2] paused, [3] quarantined
+   * - 196 to 199
+     - confirmed sequence from ``PCTX_REMOVE``
+
+The digest ranges are not written back, because placement does not return
+them.
+
+Completions
+~~~~~~~~~~~
+
+A completion is written only while the completion ring has room, that is
+while ``CC_PROD - CC_CONS`` is below the number of entries. The difference
+is registered, so a completion waits one cycle longer than needed after the
+host frees a slot. The 16-byte record goes to
+``base | ((CC_PROD mod entries) * 16)`` as one beat with half its strobes.
+``CC_PROD`` advances, and ``done_o`` pulses, in the cycle after the OKAY.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - bytes
+     - value
+   * - 0
+     - opcode byte of the entry, as fetched
+   * - 1
+     - status
+   * - 2 to 3
+     - connection number, all 16 bits of the entry
+   * - 4 to 7
+     - tag
+   * - 8
+     - generation from the last ``flt_conn`` answer, 0 when the command never
+       reached ``flt_conn``
+   * - 15
+     - [7] phase, the inverse of bit log2(entries) of ``CC_PROD``
+
+Errors
+~~~~~~
+
+An SLVERR or DECERR stops the queue until reset and pulses ``axi_error_o``
+(``ERR_CAUSE.CMD_AXI``).
+
+- A fetch error stops at once. ``CMD_CONS`` does not count the entry.
+- A block read error is answered with an AXI_ERROR completion, with no unit
+  touched, and the queue stops after it.
+- A write-back error is answered with AXI_ERROR after the connection has
+  been removed, and the queue stops after it.
+- A completion write error stops the queue with ``CC_PROD`` unchanged.
+
+The queue waits for every beat and response of a request before it goes on,
+so nothing of a stopped command is left in flight. ``idle_o``
+(``STATUS.CMD_IDLE``) is high while no command is being fetched or carried
+out, including after a stop.
+
+Reset
+~~~~~
+
+Reset abandons the command in flight and clears ``CMD_CONS`` and
+``CC_PROD``. A doorbell present in the first cycle after reset is acted on in
+that cycle. The units behind the ports are reset with the block, so no
+answer of an abandoned request arrives later.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - signal
+     - dir
+     - type
+     - meaning
+   * - ``run_i``
+     - in
+     - 1
+     - enabled and tables initialized
+   * - ``cmd_ring_i``, ``cc_ring_i``
+     - in
+     - ``ring_cfg_t``
+     - command and completion rings
+   * - ``cmd_prod_i``, ``cmd_cons_o``
+     - in, out
+     - 32
+     - ``CMD_PROD``, ``CMD_CONS``
+   * - ``cc_cons_i``, ``cc_prod_o``
+     - in, out
+     - 32
+     - ``CC_CONS``, ``CC_PROD``
+   * - ``idle_o``
+     - out
+     - 1
+     - ``STATUS.CMD_IDLE``
+   * - ``rd_*``
+     - both
+     - ``axi_rd_req_t``, ``axi_rd_rsp_t``
+     - AXI read client: entries and blocks
+   * - ``wr_*``
+     - both
+     - ``axi_wr_req_t``, ``axi_wr_beat_t``, ``axi_wr_rsp_t``
+     - AXI write client: completions and write-backs
+   * - ``lookup_valid_o``, ``lookup_ready_i``, ``lookup_o``
+     - out, in, out
+     - ``lookup_cmd_t``
+     - insert and delete
+   * - ``lookup_done_i``, ``lookup_ok_i``, ``lookup_full_i``
+     - in
+     - 1 each
+     - lookup ``cmd_done_o``, ``cmd_ok_o`` and ``insert_fail_o``
+   * - ``conn_valid_o``, ``conn_ready_i``, ``conn_o``
+     - out, in, out
+     - ``conn_cmd_t``
+     - connection command
+   * - ``conn_rsp_valid_i``, ``conn_rsp_i``
+     - in
+     - ``conn_cmd_rsp_t``
+     - its answer
+   * - ``ctx_valid_o``, ``ctx_ready_i``, ``ctx_o``
+     - out, in, out
+     - ``ctx_cmd_t``
+     - placement context command
+   * - ``ctx_done_i``, ``ctx_rsp_i``
+     - in
+     - ``ctx_rsp_t``
+     - its answer, one per command
+   * - ``tpl_valid_o``, ``tpl_ready_i``, ``tpl_conn_o``, ``tpl_o``
+     - out, in, out, out
+     - ``conn_id_t``, ``ack_template_t``
+     - template write
+   * - ``walk_valid_o``, ``walk_ready_i``, ``walk_o``, ``walk_done_i``
+     - out, in, out, in
+     - ``buf_walk_req_t``
+     - release walker, idle
+   * - ``done_o``, ``axi_error_o``
+     - out
+     - 1 each
+     - ``IRQ_STATUS.CMD_DONE`` and ``ERR_CAUSE.CMD_AXI`` events
+
+Every request holds its value until it is taken. Assertions check this, that
+at most one request is offered at a time, that no answer arrives without an
+open request, and that a completion is never issued into a full ring.
+
+Timebase
+--------
+
+``flt_ctrl_time`` divides the clock by ``TICK_CYCLES`` and the ticks by
+``TS_DIV``. Both dividers hold their reload values until ``enable_i``
+(``CTRL.ENABLE``) rises. The first tick comes ``TICK_CYCLES`` + 1 cycles
+after the first cycle with ``enable_i`` high, and then one every
+``TICK_CYCLES`` cycles. ``ts_o`` starts at zero and is one higher from the
+cycle after every ``TS_DIV``-th tick. A divider of 0 acts as 1. With the
+reset values (533 and 1,000) the tick is 1 us and the timestamp unit 1 ms.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``enable_i``
+     - in
+     - 1
+     - ``CTRL.ENABLE``
+   * - ``tick_cycles_i``, ``ts_div_i``
+     - in
+     - 16 each
+     - ``TICK_CYCLES``, ``TS_DIV``
+   * - ``tick_o``
+     - out
+     - 1
+     - one-cycle tick
+   * - ``ts_o``
+     - out
+     - 32
+     - timestamp clock for ``flt_conn`` ``tick_i``
+
+Registers
+---------
+
+The register map itself is in the interface specification. The points below
+are how ``flt_ctrl_regs`` implements the parts that the map leaves open.
+
+- The six ring blocks sit 32 bytes apart from 0x040. ``CMD_BASE_LO``,
+  ``CMD_BASE_HI`` and ``CMD_SIZE`` keep their values once ``CTRL.ENABLE`` is
+  set. The other rings' base and size registers stay writable, as the map
+  does not mark them "before enable". ``SIZE`` holds bits [4:0] as written.
+- The engine's indices (``CMD_CONS``, ``CC_PROD``, ``RC_PROD``, ``EX_CONS``,
+  ``PR_CONS``, ``PT_CONS``) are read straight from their units.
+- A full-strobe write to ``SEND_TAIL`` or ``RX_CREDIT`` is offered on
+  ``send_tail_valid_o`` or ``credit_valid_o`` in its access phase, with the
+  connection from address bits [13:2] and the written value. ``pready`` stays
+  low until the unit's ready is high, so the write completes in the cycle the
+  doorbell is taken. A partial write is refused with ``pslverr`` and offers
+  nothing.
+- In the reduced builds a doorbell for a connection number of
+  ``CFG.conn_count`` or more is refused with ``pslverr``, and the
+  ``QUARANTINE`` words past the bitmap read as zero.
+- ``CONN_CTR_SEL`` keeps bits [11:0] and [19:16] and drives
+  ``conn_ctr_sel_o`` as ``{index, connection}``. ``CONN_CTR_DATA`` returns
+  ``conn_ctr_data_i`` as it stands in the access phase.
+
+Verification
+------------
+
+``dv/unit/ctrl_cmd`` runs the command queue against bus-functional models of
+host memory and of every unit port. Host memory answers reads and writes
+after 0 to 60 random cycles, returns bursts of different IDs out of order and
+interleaved, and answers SLVERR or DECERR in chosen address ranges. The unit
+models follow their own notes: the lookup keeps a table of tuples and refuses
+a present tuple or one beyond a capacity the test sets, the connection model
+applies the refusal rules of the connection pipeline note, and placement
+answers a remove after up to four times the memory latency. Every model records the requests it
+takes, in order.
+
+At each ``done_o`` the testbench derives the expected requests of the command
+from this note and the answers the models gave, and compares them field by
+field, block reads and write-backs included. It then checks the completion
+ring byte for byte and the block against the expected write-back. The memory
+model also checks that no burst crosses 4 KiB, that no byte is written
+outside the completion ring and the retrieved block, that no completion is
+written into a full ring, and that ``CC_PROD`` never passes the OKAY
+completions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 58 28
+
+   * - test
+     - stimulus
+     - result (full build, seed 1)
+   * - directed
+     - doorbell before ``run_i``, install, reinstall, duplicate tuple, full
+       table, numbers out of range, bad opcodes, every modify mask, retrieve
+       after traffic, double retrieve and abort, quarantined connections, a
+       two-entry completion ring left full, wrap of both rings
+     - 57 completions, every status except AXI_ERROR
+   * - errors
+     - fetch, block read, write-back and completion errors, each from reset
+     - the queue stops in each case, two AXI_ERROR completions
+   * - random
+     - 1,500 commands on 16 connections and 24 tuples, random masks, state
+       changes and quarantine, blocks across pages, ready 20 to 100 percent,
+       latency 0 to 60, slow consumers and a full table at times
+     - 1,500 completions
+   * - reset
+     - 12 resets at random points of a command stream, each followed by a
+       doorbell in the first cycle after the release
+     - all commands after each reset completed
+
+``scripts/unit_test.sh dv/unit/ctrl_cmd`` runs eight runs on the full build
+and on the reduced build (256 connections), in about 25 s after the two
+builds. Eight one-line faults in ``flt_ctrl_cmd`` (phase bit, full-ring
+check, port byte order, credit, template handshake, page split, TABLE_FULL,
+``run_i``) were each caught by the directed test.
+
+``dv/unit/ctrl_regs`` checks the register block against its own model of the
+map, now including the ring registers, the engine indices, the doorbell
+windows with the units ready, slow and stalled for up to several hundred
+cycles, and ``CONN_CTR_SEL``. It also runs ``flt_ctrl_time`` against a model
+of the two dividers, with tick periods of 0, 1, 2, 533, 65,535 and random
+values. Four runs pass, three on the full build and one on the reduced
+build.
+
+Timing
+------
+
+We have not run ``make pnr`` on these modules. A pre-placement estimate was
+made instead: Yosys and ABC mapped each module to the ASAP7 RVT cells at the
+slow corner, and OpenROAD placed it globally and ran ``repair_design`` and
+``repair_timing`` with parasitics estimated from placement, an ideal clock
+and 375 ps of input and output delay on every port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 48
+
+   * - module
+     - area
+     - worst slack
+     - worst path
+   * - ``flt_ctrl_cmd``
+     - 1,322 um^2
+     - 5 ps
+     - sequencer state decode into a 32-bit index increment
+   * - ``flt_ctrl_regs``
+     - 1,231 um^2
+     - 13 ps
+     - address decode to ``prdata``
+
+Limits
+------
+
+- MODIFY mask bit 2 (window and MSS) reaches ``flt_conn`` only as the block
+  fields of ``CMD_MODIFY``, because ``conn_cmd_t`` has no bit for it, and
+  ``flt_conn`` does not apply them yet.
+- The release walker is never started.
+- The send ring base and size are read but not passed to any unit.

@@ -1,0 +1,2 @@
+-f rtl/top/flt_ctrl.f
+dv/unit/ctrl_cmd/tb_ctrl_cmd.sv

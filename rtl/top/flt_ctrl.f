@@ -1,0 +1,3 @@
+rtl/top/flt_ctrl_regs.sv
+rtl/top/flt_ctrl_cmd.sv
+rtl/top/flt_ctrl_time.sv

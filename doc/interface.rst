@@ -823,14 +823,15 @@ The receive counters follow these rules:
   buffer, and found the pass-through ring full.
 
 In-order data is placed into the receive ring. Out-of-order data is held in up to four islands per
-connection and placed when the hole before it fills. When a segment would need a fifth island, the island farthest from the next expected
-byte is discarded, or the segment itself when it lies beyond every island. Each such segment counts once in
-``OOO_DROP``. SACK blocks advertise only data the engine still holds, the block with the latest segment first. The engine acknowledges every second full-sized
-segment, immediately on PSH, and after host credits that open the window. No ACK, pure or piggybacked,
-covers a byte that is not yet confirmed in host memory. Every ACK advertises (credit + ring size - ACK
-number) >> receive window scale, saturated to 16 bits, for the ACK number it carries. RST, FIN, SYN on an
-established connection, URG and segments the slow path cannot classify go to the exception ring. After an
-accepted RST or FIN at rcv_nxt the connection stops accepting data until the host retrieves or aborts it.
+connection and placed when the hole before it fills. When a segment would need a fifth island, the island
+farthest from the next expected byte is discarded, or the segment itself when it lies beyond every island.
+Each such segment counts once in ``OOO_DROP``. SACK blocks advertise only data the engine still holds, the
+block with the latest segment first. The engine acknowledges every second full-sized segment, immediately on
+PSH, and after host credits that open the window. No ACK, pure or piggybacked, covers a byte that is not yet
+confirmed in host memory. Every ACK advertises (credit + ring size - ACK number) >> receive window scale,
+saturated to 16 bits, for the ACK number it carries. RST, FIN, SYN on an established connection, URG and
+segments the slow path cannot classify go to the exception ring. After an accepted RST or FIN at rcv_nxt the
+connection stops accepting data until the host retrieves or aborts it.
 
 Errors and containment
 ----------------------

@@ -1,0 +1,527 @@
+Transmit segmentation
+=====================
+
+``flt_tso`` turns grants of new data into TCP segments for the egress class
+``EG_NEW``. A grant names a connection, a sequence range of up to 64 KiB and
+the header fields that every segment of the range carries. The unit reads the
+range from the connection's send ring in host memory through the read client
+of ``flt_axi``, keeps up to 32 reads of 512 bytes in flight, and lands the data
+in a 32 KiB transmit buffer. The TCP payload is summed while the data lands. A
+segment of at most MSS bytes is sent only when every byte of it is in the
+buffer, with a header taken from the connection's template and patched by
+RFC 1624 incremental updates.
+
+The grant source (the transmit scheduler and the connection pipeline) and the
+install command are not part of this unit. The unit is not yet connected in
+``flt_toe``.
+
+The file list is ``rtl/tso/flt_tso.f``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - module
+     - job
+   * - ``flt_tso_pkg``
+     - port records, internal tables, sizes
+   * - ``flt_tso``
+     - grant queue, send contexts, paused connections, grant intake, header
+       and segment tables, transmit buffer, retirement
+   * - ``flt_tso_hdr``
+     - header bytes and base sums of one grant
+   * - ``flt_tso_issue``
+     - cuts a grant into segments and issues the reads
+   * - ``flt_tso_land``
+     - writes read data into the buffer and sums each segment's payload
+   * - ``flt_tso_emit``
+     - decides each segment, patches its header and streams the frame
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``. Every valid and ready pair follows the
+AXI4-Stream rules: a transfer happens in a cycle where both are high, and the
+source holds valid and data until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 26 42
+
+   * - signal
+     - dir
+     - type
+     - meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - 533 MHz clock, asynchronous reset, active low
+   * - ``grant_valid_i``, ``grant_ready_o``
+     - in, out
+     - logic
+     - grant handshake; ready is a flop of a four-entry queue
+   * - ``grant_i``
+     - in
+     - ``tso_grant_t``
+     - the grant
+   * - ``ctx_wr_valid_i``, ``ctx_wr_ready_o``
+     - in, out
+     - logic
+     - send context write; ready is high whenever the unit is out of reset
+   * - ``ctx_wr_conn_i``, ``ctx_wr_data_i``
+     - in
+     - ``conn_id_t``, ``tso_ctx_t``
+     - connection and its context
+   * - ``tpl_rd_valid_o``, ``tpl_rd_ready_i``, ``tpl_rd_conn_o``
+     - out, in, out
+     - logic, logic, ``conn_id_t``
+     - template read, to the template port of ``flt_ackgen``
+   * - ``tpl_rd_rsp_valid_i``, ``tpl_rd_rsp_data_i``
+     - in
+     - logic, ``ack_template_t``
+     - template, two cycles after the read was taken
+   * - ``rd_req_valid_o``, ``rd_req_ready_i``, ``rd_req_o``
+     - out, in, out
+     - logic, logic, ``rd_req_t``
+     - read request to a read client port of ``flt_axi``
+   * - ``rd_rsp_valid_i``, ``rd_rsp_i``
+     - in
+     - logic, ``rd_rsp_t``
+     - read data, taken in the cycle it is valid
+   * - ``out_valid_o``, ``out_ready_i``, ``out_beat_o``
+     - out, in, out
+     - logic, logic, ``beat_t``
+     - frames without FCS for the egress input ``EG_NEW``
+   * - ``err_valid_o``, ``err_ready_i``, ``err_o``
+     - out, in, out
+     - logic, logic, ``tso_error_t``
+     - read error reports
+   * - ``sent_o``
+     - out
+     - logic
+     - one-cycle pulse per frame, the cycle after its first beat is taken
+   * - ``stale_o``
+     - out
+     - logic
+     - one-cycle pulse per grant dropped for its generation (``STALE_GEN``)
+   * - ``refused_o``
+     - out
+     - logic
+     - one-cycle pulse per grant dropped because its connection is paused
+
+The parameters are ``CFG``, ``rd_req_t`` and ``rd_rsp_t`` (default
+``flt_pkg::axi_rd_req_t`` and ``axi_rd_rsp_t``). ``CFG.tx_buf_bytes`` must be
+32,768 and ``CFG.conn_count`` a power of two. The package fixes 16 segment
+slots and 8 grant slots.
+
+.. list-table:: ``tso_grant_t``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - ``conn``
+     - connection number and the generation the grant was issued under
+   * - ``seq``
+     - sequence number of the first byte
+   * - ``length``
+     - bytes, 1 to 65,536
+   * - ``ack``, ``window``
+     - ACK number and scaled window of every segment
+   * - ``ts_val``, ``ts_ecr``
+     - TSval and TSecr of every segment, sent when the template has ``ts_on``
+   * - ``ip_id``
+     - IPv4 ID of the first segment; segment k of the grant carries
+       ``ip_id`` + k
+
+.. list-table:: ``tso_ctx_t``, written by install
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - ``gen``
+     - generation of the installed connection
+   * - ``ring_base``
+     - send ring base, aligned to the ring size
+   * - ``ring_log2``
+     - log2 of the ring bytes, 12 to 30
+   * - ``iss``
+     - initial send sequence number
+   * - ``mss``
+     - largest payload of a segment, 512 to 8,920 bytes
+
+.. list-table:: ``tso_error_t``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - ``conn``
+     - connection and generation of the failed segment
+   * - ``seq``
+     - first byte not sent
+   * - ``resp``
+     - SLVERR or DECERR, the first error response that arrived for the segment
+
+Grants and contexts
+-------------------
+
+A grant waits in the four-entry queue until a grant slot is free and the
+grant before it has gone to the walker. Intake then
+reads the connection's template through the template port and its context
+from the context RAM in the same cycle, and checks the grant four cycles after
+it left the queue. A grant whose generation differs from the context's or the
+template's is dropped with ``stale_o``. A grant for a paused connection is
+dropped with ``refused_o`` unless it starts at the connection's stop sequence
+(see `Read errors`_). Intake takes a grant at most every four cycles.
+
+An accepted grant gets a grant slot. ``flt_tso_hdr`` builds its header in
+four cycles and writes it into the header table, an ``flt_ram_1r1w`` of 8
+words. The grant then goes to ``flt_tso_issue``, which works on one grant at a
+time while intake prepares the next.
+
+Reading the send ring
+---------------------
+
+Byte s of the send stream sits at ring offset (s - ISS - 1) mod size. Reads
+start at the beat that holds the grant's first byte and go in stream order.
+Each burst ends at the next 512-byte boundary of the ring offset or at the
+beat that holds the grant's last byte, whichever comes first. The ring is at
+least 4 KiB and aligned to its size, so no burst crosses a 4 KiB page or the
+ring end, and every address is a multiple of 32. Bytes of the first and last
+beat that lie outside the grant are read and ignored.
+
+The read tag carries the buffer beat of the burst's first beat (bits 9:0) and
+the segment slot that holds the burst's last byte (bits 13:10). Bits 15:14 are
+zero. A read is issued only when the transmit buffer has room for all of its
+beats and every segment it touches has a slot, so the unit can take every
+response in the cycle it arrives, as ``flt_axi`` requires. Up to 32 reads are
+in flight, the limit of ``flt_axi``. The walker issues at most one read every
+five cycles, because it sizes each burst over three cycles with one add or
+compare each, and a full burst carries 16 cycles of data.
+
+Transmit buffer and segment slots
+---------------------------------
+
+The buffer is an ``flt_ram_1r1w`` of 1,024 beats of 32 bytes. It is used as a
+ring. Each grant starts on a new beat, and host beats keep their lanes, so a
+segment's first byte sits at the lane of its host address. Beats are reserved
+when a read is issued and freed when the segment that needs them last has been
+sent or dropped. A beat that holds the end of one segment and the start of the
+next is freed with the second.
+
+A segment is cut when the reads reach it, and gets one of 16 segment slots.
+The slot holds the segment's sequence number, length, index in the grant,
+first and last flags, buffer position and the first beat it no longer needs.
+Segments are cut, decided and freed in slot order, so frames leave in the
+order of their grants.
+
+The unit cannot deadlock on buffer space. Reads are issued in stream order, so
+the beats in use belong to the oldest unfinished segment or to older ones.
+A segment holds at most 280 beats, so the oldest one always finds room for its
+remaining reads. Slots are allocated in the same order, and a burst touches
+at most two segments (because the MSS is at least 512 bytes), so the oldest
+segment always gets the slots it needs.
+
+Payload sums
+------------
+
+Every segment slot has its own ``flt_csum_acc``. A beat that lands is written
+to the buffer and, one cycle later, offered to the accumulators of the tag
+segment and of the segment before it, each with a lane mask for its own bytes.
+A beat holds bytes of at most those two. The order of the beats does not
+matter to a one's-complement sum, so each accumulator starts on the first beat
+of its segment to land and folds on the last, as counted by the slot's beat
+counter. Carries stay in the accumulator's 32 bits and are folded once per
+segment.
+
+Lanes are host address lanes, so the high byte of each summed word is at an
+even address. A segment whose first byte sits at an odd address has its
+payload bytes in the other half of each word, and its folded sum is
+byte-swapped, which gives the same result as summing in wire order (Network
+Algorithmics, section 9.2.2, on ignoring byte order until the end).
+
+Headers and checksums
+---------------------
+
+The frame has the layout of the ACK generator's frame (see the ACK generator
+document) with these differences:
+
+* IPv4 total length is 20 + TCP header + payload, and the ID is ``ip_id`` plus
+  the segment's index in the grant. IPv6 payload length is TCP header +
+  payload.
+* TCP flags are 0x10, or 0x18 (ACK and PSH) on the last segment of a grant.
+* The only option is the timestamps option (NOP, NOP, kind 8, length 10,
+  TSval, TSecr), sent when the template has ``ts_on``. The TCP header is 20 or
+  32 bytes, so headers are 54 to 94 bytes.
+* The payload follows the header, and frames are at most 9,014 bytes.
+
+``flt_tso_hdr`` builds each grant's header with IP length, IP ID, sequence
+number, PSH and both checksums zero. It sums the template's words (addresses,
+ports, protocol, data offset and flags, option kinds, and for IPv4 the other
+header words) in carry-save trees, adds the grant's ACK number, window and
+timestamps as updates to that sum, and folds once. The result is the template
+sum kept with the grant.
+
+Each segment's fields are then patched by RFC 1624 eqn. 3,
+``HC' = ~(~HC + ~m + m')``. The template value m of every patched field is
+zero, and ~0 is negative zero, so each update adds only m'. The TCP sum adds
+the template sum, both halves of the sequence number, the TCP length, the
+folded payload sum and 0x0008 for PSH, six terms that fit in 20 bits. The
+IPv4 sum adds the template sum, the ID and the total length. Each is folded
+once, with the end-around carry selected rather than added, and inverted. The
+result is the same as a full recomputation, including the representation of
+zero: a fold of a nonzero sum gives 0x0001 to 0xFFFF, so the checksum field
+is never 0xFFFF.
+
+.. list-table:: Per-segment pipeline in ``flt_tso_emit``
+   :header-rows: 1
+   :widths: 15 85
+
+   * - cycle
+     - work
+   * - d
+     - decision (send, drop, or report an error), header table read
+   * - d+1
+     - TCP length, IP ID, payload sum swap
+   * - d+2
+     - carry-save reduction and one add for the TCP sum, ID added to the IPv4
+       sum, IP length
+   * - d+3
+     - TCP fold, IP length added to the IPv4 sum
+   * - d+4
+     - IPv4 fold, fields inserted into the header
+   * - d+5
+     - header in the prepared register, frame may start
+
+Emission
+--------
+
+A segment is decided when its slot is the next in order, all of its beats
+have landed, its payload sum is folded and its grant's header is in the
+table. One segment is prepared at a time, which takes six cycles, while the
+previous frame streams for at least 18 cycles.
+
+The frame streams one beat per cycle. Output beat k takes header bytes for
+the first beats and payload from two consecutive buffer beats, shifted by
+(header length - first lane) mod 32 lanes. Buffer reads are issued only when
+the eight-beat output queue has room for their beat, so a frame that has
+started never waits and leaves without a gap, as the egress requires. Frames
+follow each other with one idle cycle. ``port`` is the template's port and
+``error`` is zero.
+
+Latency
+-------
+
+.. list-table:: Measured on an idle unit with all readies high
+   :header-rows: 1
+   :widths: 70 30
+
+   * - from
+     - cycles
+   * - grant taken to its first read request taken
+     - 14
+   * - last read beat of a one-segment grant valid to the first frame beat valid
+     - 14
+
+The testbench checks both figures as upper bounds.
+
+Read errors
+-----------
+
+A beat answered SLVERR or DECERR marks every segment that has bytes in it as
+failed. The beats still land and are counted, so the segment finishes. When
+the first failed segment of a connection is decided:
+
+* the segment is not sent, and the connection is paused;
+* its sequence number is stored as the connection's stop sequence, and a
+  ``tso_error_t`` record is queued on the error port;
+* every grant of the connection that holds a grant slot is cancelled, so the
+  segments after the failed one are dropped, whatever they hold.
+
+While the connection is paused, grants for it are refused unless they start
+at the stop sequence. Such a grant resumes the connection, and the grant
+source is expected to send it once the host resumes the connection. Grants that
+were queued before the pause start beyond the stop sequence and are refused,
+so the unit never sends bytes beyond a hole. A context write (an install) also
+clears the pause. Other connections keep sending. They lose only the buffer
+beats and slots of the failed segments until those are dropped in turn.
+
+A context write with a generation different from a grant's cancels that grant
+if it holds a grant slot, and later grants of the old generation are stale.
+Only the segments already decided when the write is taken (one streaming and
+one prepared at most) can still leave after it.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - context write and a grant of the same connection
+     - A grant taken in the same cycle as the write or later, or in intake
+       when the write is taken, uses the new context. A grant already past
+       intake keeps the old one, and is cancelled if the generation changed.
+   * - pause and a grant of the same connection in intake
+     - The pause is forwarded to the grant. A grant checked in the cycle of
+       the pause is accepted and cancelled.
+   * - pause, resuming grant and context write on one connection in one cycle
+     - The pause wins.
+   * - two failed segments of one connection
+     - One report, for the first. The second is dropped with its grant.
+   * - template read
+     - The response must come exactly two cycles after the read is taken.
+       This is asserted.
+
+Reset
+-----
+
+Reset clears the grant queue, intake, the walker, the slots, the paused
+bitmap, the cancel bits, the accumulators' control and the output queue, so
+grants, reads in flight and frames in flight are lost, and a partly sent frame
+ends without its last beat. The egress, ``flt_axi`` and the memory must be
+reset with the unit. The context RAM, stop sequences, header table and buffer
+are not reset, so every connection must be installed again. ``grant_ready_o``,
+``ctx_wr_ready_o`` and every valid output are low during reset and in the
+first cycle after it.
+
+Assertions
+----------
+
+The unit asserts stable grants, template reads and read requests while they
+wait, a template response two cycles after each read, bursts inside 512-byte
+blocks and aligned to beats, bounds on buffer beats, segment slots and grant
+slots, no retirement of a free slot and no double finish, every landed beat
+inside its segments and both segments live, no beat counted twice or after
+its segment is complete, room in the output and error queues, stable and
+gap-free output frames with exact ``first``, ``last`` and ``bytes``, legal
+grants and contexts (length, MSS, ring size, connection range) and no ready or
+valid in reset.
+
+Verification
+------------
+
+``tb_tso`` connects the unit to ``flt_axi_rd`` and a host memory model,
+``tb_tso_mem``. The memory answers each read after 533 cycles plus a random
+extra latency, sends one beat per cycle from a random due burst, so beats of
+different bursts interleave and bursts complete out of order, and answers
+SLVERR or DECERR on chosen beats. It checks every burst (INCR, 32-byte beats,
+aligned, at most 16 beats, no 4 KiB crossing, inside one send ring) and the
+number outstanding. A template source answers reads two cycles after taking
+them, with random ready.
+
+Every frame is parsed by the testbench on its own first. It finds the tags by
+their TPID, checks the IP length against the frame, sums the IPv4 header and
+the TCP segment with its pseudo-header over the received bytes (both must sum
+to 0xFFFF), and identifies the connection by its port. The frame must be the
+next expected segment of that connection: sequence number continuous, payload
+equal to the MSS except on the last segment of a grant, PSH exactly there.
+It is then compared byte for byte with a frame that the testbench builds from
+the template, the grant and the memory contents, with both checksums computed
+by full summing (``flt_ref_pkg``). Every expected segment must arrive, and
+``sent_o`` must pulse once per frame started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - phase
+     - stimulus
+     - checked
+   * - latency
+     - one 400-byte grant into an idle unit
+     - the latency table
+   * - sweep
+     - 12 templates (IPv4 and IPv6, 0 to 2 tags, timestamps on and off), MSS
+       1,460, 512 and 8,920, grants of 1, 63, MSS - 1, MSS, MSS + 1 and
+       2 MSS + 17 bytes from random ring positions, some with all-ones
+       payload
+     - every field, both checksums, payload
+   * - rings
+     - a 4 KiB ring wrapped from an odd lane, 4 KiB page splits, a 65,536-byte
+       grant across a ring end, all-ones and all-zero payloads
+     - as above, burst rules
+   * - carry
+     - 24 one-segment grants whose window and IP ID are chosen so that the
+       sums fold with an end-around carry, in the per-segment sum (ones in the
+       payload and sequence number) or the per-grant sum (zero payload at
+       sequence zero), and to 0xFFFF
+     - both checksums
+   * - errors
+     - four connections sending, one SLVERR beat on one and one DECERR beat
+       on another; a refused and a stale grant; resume from the stop
+       sequence; a resume as soon as the report arrives; a new generation
+       installed 900 cycles after 60,000 bytes were granted under the old
+       one; error port ready 30 percent
+     - one report each with its sequence and response, nothing sent beyond
+       the failure, other connections complete, resumed data complete
+   * - random
+     - 150 grants on 12 connections with random templates, MSS, ring sizes (4
+       to 256 KiB) and lengths (1 to 65,536), egress ready 30 to 100 percent,
+       latency 533 to 833 cycles, AR ready 80 percent, R valid 90 percent,
+       template ready 70 percent
+     - all of the above
+   * - reset
+     - reset for 5 cycles in mid-traffic, then a context write and a grant
+       offered in the first cycle after reset
+     - nothing taken in that cycle, both taken in the next, clean frames
+   * - throughput
+     - four connections, 64 KiB grants, latency exactly 533 cycles, all
+       readies high
+     - the table below, at least 100 Gb/s on the wire
+
+The test runs with ``make test-tso`` (``scripts/unit_test.sh dv/unit/tso``)
+on seeds 1 and 2 at full size (``BUILD`` = 0) and seed 3 at 1/16 size
+(``BUILD`` = 2). All three pass. Each run checks 1,600 to 1,900 frames and
+about 3.4 MB of payload in about 7,100 bursts, and takes under 5 s after a
+build of about 50 s.
+
+.. list-table:: Throughput, 533-cycle read latency (seed 1)
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - traffic
+     - frames
+     - payload
+     - on the wire
+     - reads in flight
+   * - IPv4, timestamps, MSS 1,460, 16 grants of 64 KiB
+     - 720
+     - 119.2 Gb/s
+     - 126.6 Gb/s
+     - 32
+   * - IPv6, two tags, timestamps, MSS 8,920, 12 grants of 64 KiB
+     - 96
+     - 115.7 Gb/s
+     - 117.4 Gb/s
+     - 32
+
+Rates are counted from the first beat of the first frame to the last beat of
+the last. The wire figure adds the FCS, preamble and minimum gap (24 bytes)
+to each frame. Seeds 2 and 3 are within 1 Gb/s of these. The limit is the
+read window: 32 reads of 512 bytes per read latency, about 29 bytes per
+cycle.
+
+Limits
+------
+
+* A burst touches at most two segments only while the MSS is at least 512
+  bytes, which is asserted.
+* Sixteen segment slots bound the data in flight to about 15 MSS, which is
+  below 16 KiB for an MSS under about 1,100 bytes. Eight grant slots bound it
+  to eight grants. Short segments or grants therefore lower the rate. Only
+  the two rows above were measured.
+* Frames of all connections leave in grant order, so a connection whose
+  reads return late holds up the segments granted after it.
+* The paused bitmap is ``CFG.conn_count`` flops.
+
+Yosys elaborates the unit (``read_slang``, ``proc``, ``flatten``, ``check``)
+without latches, combinational loops, undriven or multiply driven nets.
+
+Not yet run on this unit: synthesis and timing, ``make pnr``, formal proofs,
+coverage measurement, the four-port build, and the top level, where the unit
+is not connected yet.

@@ -1,0 +1,1107 @@
+// Directed and random test of flt_tso with a host memory model and an independent frame checker.
+module tb_tso #(
+    parameter int BUILD = 0
+);
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import flt_pkg::*;
+  import flt_tso_pkg::*;
+  import flt_ref_pkg::byte_q_t;
+  import flt_ref_pkg::csum_bytes;
+  import flt_ref_pkg::csum_add;
+
+  localparam cfg_t CFG = build_cfg(BUILD);
+  localparam int IdBits = CFG.axi_id_bits;
+  localparam longint Watchdog = 2_000_000;
+  localparam longint PhaseLimit = 400_000;
+  localparam longint unsigned RingSpacing = 64'h0100_0000;
+  localparam longint unsigned RingArea = 64'h0000_0010_0000_0000;
+  localparam int PortBase = 1000;
+  localparam real ClockGHz = 0.533;
+  localparam int GrantToRead = 14;  // documented latencies, unloaded
+  localparam int DataToFrame = 14;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  initial #0.1 rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT SIGNALS
+  logic                       grant_valid = 1'b0;
+  logic                       grant_ready;
+  tso_grant_t                 grant;
+  logic                       ctx_valid = 1'b0;
+  logic                       ctx_ready;
+  conn_id_t                   ctx_conn;
+  tso_ctx_t                   ctx_data;
+  logic                       tpl_valid;
+  logic                       tpl_ready = 1'b0;
+  conn_id_t                   tpl_conn;
+  logic                       tpl_rsp_valid = 1'b0;
+  ack_template_t              tpl_rsp_data;
+  logic                       rd_req_valid;
+  logic                       rd_req_ready;
+  axi_rd_req_t                rd_req;
+  logic                       rd_rsp_valid;
+  axi_rd_rsp_t                rd_rsp;
+  logic                       out_valid;
+  logic                       out_ready = 1'b0;
+  beat_t                      out_beat;
+  logic                       err_valid;
+  logic                       err_ready = 1'b0;
+  tso_error_t                 err;
+  logic                       sent;
+  logic                       stale;
+  logic                       refused;
+
+  logic          [IdBits-1:0] arid;
+  logic          [      63:0] araddr;
+  logic          [       7:0] arlen;
+  logic          [       2:0] arsize;
+  logic          [       1:0] arburst;
+  logic          [       3:0] arcache;
+  logic          [       2:0] arprot;
+  logic                       arvalid;
+  logic                       arready;
+  logic          [IdBits-1:0] rid;
+  logic          [     255:0] rdata;
+  logic          [       1:0] rresp;
+  logic                       rlast;
+  logic                       rvalid;
+  logic                       rready;
+
+  flt_tso #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .grant_valid_i     (grant_valid),
+      .grant_ready_o     (grant_ready),
+      .grant_i           (grant),
+      .ctx_wr_valid_i    (ctx_valid),
+      .ctx_wr_ready_o    (ctx_ready),
+      .ctx_wr_conn_i     (ctx_conn),
+      .ctx_wr_data_i     (ctx_data),
+      .tpl_rd_valid_o    (tpl_valid),
+      .tpl_rd_ready_i    (tpl_ready),
+      .tpl_rd_conn_o     (tpl_conn),
+      .tpl_rd_rsp_valid_i(tpl_rsp_valid),
+      .tpl_rd_rsp_data_i (tpl_rsp_data),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_ready_i    (rd_req_ready),
+      .rd_req_o          (rd_req),
+      .rd_rsp_valid_i    (rd_rsp_valid),
+      .rd_rsp_i          (rd_rsp),
+      .out_valid_o       (out_valid),
+      .out_ready_i       (out_ready),
+      .out_beat_o        (out_beat),
+      .err_valid_o       (err_valid),
+      .err_ready_i       (err_ready),
+      .err_o             (err),
+      .sent_o            (sent),
+      .stale_o           (stale),
+      .refused_o         (refused)
+  );
+
+  axi_rd_req_t rd_reqs[1];
+
+  assign rd_reqs[0] = rd_req;
+
+  flt_axi_rd #(
+      .CFG (CFG),
+      .N_RD(1)
+  ) u_axi (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .rd_req_valid_i(rd_req_valid),
+      .rd_req_ready_o(rd_req_ready),
+      .rd_req_i      (rd_reqs),
+      .rd_rsp_valid_o(rd_rsp_valid),
+      .rd_rsp_o      (rd_rsp),
+      .m_axi_arid    (arid),
+      .m_axi_araddr  (araddr),
+      .m_axi_arlen   (arlen),
+      .m_axi_arsize  (arsize),
+      .m_axi_arburst (arburst),
+      .m_axi_arcache (arcache),
+      .m_axi_arprot  (arprot),
+      .m_axi_arvalid (arvalid),
+      .m_axi_arready (arready),
+      .m_axi_rid     (rid),
+      .m_axi_rdata   (rdata),
+      .m_axi_rresp   (rresp),
+      .m_axi_rlast   (rlast),
+      .m_axi_rvalid  (rvalid),
+      .m_axi_rready  (rready)
+  );
+
+  tb_tso_mem #(
+      .ID_BITS  (IdBits),
+      .MAX_READS(CFG.max_reads)
+  ) mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready)
+  );
+
+  // CONNECTION MODEL
+  typedef struct {
+    ack_template_t tpl;
+    tso_ctx_t      ctx;
+    int            fill;
+    seq_t          next_seq;   // next byte the bench will grant
+    seq_t          sent_next;  // next byte expected on the wire
+    bit            paused;
+    int unsigned   frames;
+  } conn_t;
+
+  typedef struct {
+    seq_t          seq;
+    int            length;
+    bit            psh;
+    logic [15:0]   ip_id;
+    tso_grant_t    grant;
+    bit            error;
+    logic [1:0]    resp;
+    ack_template_t tpl;
+    tso_ctx_t      ctx;
+    bit            optional;  // of an old generation, may have been cancelled
+  } expect_t;
+
+  conn_t      conns                  [int];
+  expect_t    expected               [int]                                                 [$];
+
+  // TEST STATE
+  int         errors = 0;
+  longint     cycle = 0;
+  longint     phase_start = 0;
+  int         seed;
+  int         ready_percent = 100;
+  int         tpl_percent = 100;
+  int         err_percent = 100;
+  int         grant_gap_percent = 0;
+  int         frames_checked = 0;
+  int         payload_checked = 0;
+  int         sent_pulses = 0;
+  int         stale_pulses = 0;
+  int         refused_pulses = 0;
+  int         errors_reported = 0;
+  int         frames_started = 0;
+  int         cancelled_seen = 0;
+  longint     first_frame_cycle = -1;
+  longint     last_frame_cycle = 0;
+  longint     payload_bytes = 0;
+  longint     frame_bytes = 0;
+  int         frames_measured = 0;
+
+  tso_grant_t grant_todo             [$];
+  bit         grant_expected         [$];  // grant creates frames (not stale, not refused)
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) begin
+      $display("ERROR watchdog at cycle %0d", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // TEMPLATE SOURCE
+  // A read taken in cycle t is answered in cycle t+2, as the ACK generator does.
+  logic     tpl_taken_q = 1'b0;
+  conn_id_t tpl_taken_conn_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpl_taken_q   <= 1'b0;
+      tpl_rsp_valid <= 1'b0;
+      tpl_ready     <= 1'b0;
+    end else begin
+      tpl_taken_q      <= tpl_valid && tpl_ready;
+      tpl_taken_conn_q <= tpl_conn;
+      tpl_rsp_valid    <= tpl_taken_q;
+      if (tpl_taken_q)
+        tpl_rsp_data <= conns.exists(
+            int'(tpl_taken_conn_q)
+        ) ? conns[int'(tpl_taken_conn_q)].tpl : '0;
+      tpl_ready <= $urandom_range(99) < tpl_percent;
+    end
+  end
+
+  // GRANT DRIVER
+  int grants_taken = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid <= 1'b0;
+    end else begin
+      if (grant_valid && grant_ready) begin
+        grant_valid <= 1'b0;
+        grants_taken++;
+        void'(grant_todo.pop_front());
+      end
+      if ((!grant_valid || grant_ready) && grant_todo.size() != 0 && $urandom_range(
+              99
+          ) >= grant_gap_percent) begin
+        grant_valid <= 1'b1;
+        grant       <= grant_todo[0];
+      end
+    end
+  end
+
+  // EVENT COUNTS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sent) sent_pulses++;
+      if (stale) stale_pulses++;
+      if (refused) refused_pulses++;
+      err_ready <= $urandom_range(99) < err_percent;
+    end
+  end
+
+  // LATENCY PROBES
+  longint grant_cycle = 0;
+  longint request_cycle = 0;
+  longint data_cycle = 0;
+  longint start_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (grant_valid && grant_ready) grant_cycle = cycle;
+      if (rd_req_valid && rd_req_ready) request_cycle = cycle;
+      if (rd_rsp_valid) data_cycle = cycle;
+      if (out_valid && out_beat.first && start_cycle < data_cycle) start_cycle = cycle;
+    end
+  end
+
+  // HEADER MODEL
+  function automatic int l2_length(ack_template_t tpl);
+    return 14 + 4 * int'(tpl.vlan_count);
+  endfunction
+
+  function automatic int tcp_length(ack_template_t tpl);
+    return tpl.ts_on ? 32 : 20;
+  endfunction
+
+  function automatic void push16(ref byte_q_t q, input logic [15:0] value);
+    q.push_back(value[15:8]);
+    q.push_back(value[7:0]);
+  endfunction
+
+  function automatic void push32(ref byte_q_t q, input logic [31:0] value);
+    push16(q, value[31:16]);
+    push16(q, value[15:0]);
+  endfunction
+
+  function automatic longint unsigned ring_address_of(tso_ctx_t ctx, seq_t seq);
+    longint unsigned offset;
+    offset = 64'(seq - ctx.iss - 32'd1) & ((64'd1 << ctx.ring_log2) - 1);
+    return ctx.ring_base + offset;
+  endfunction
+
+  function automatic longint unsigned ring_address(int c, seq_t seq);
+    return ring_address_of(conns[c].ctx, seq);
+  endfunction
+
+  // Whole expected frame, checksums by full summing
+  function automatic void build_frame(int c, expect_t e, ref byte_q_t q);
+    ack_template_t         tpl;
+    int                    l3;
+    int                    l4;
+    int                    tcp_bytes;
+    logic          [127:0] local_addr;
+    logic          [127:0] remote_addr;
+    logic          [ 15:0] sum;
+    byte_q_t               pseudo;
+    tpl = e.tpl;
+    q.delete();
+    tcp_bytes = tcp_length(tpl);
+    for (int i = 5; i >= 0; i--) q.push_back(tpl.peer_mac[8*i+:8]);
+    for (int i = 5; i >= 0; i--) q.push_back(tpl.local_mac[8*i+:8]);
+    if (tpl.vlan_count >= 1) begin
+      push16(q, tpl.outer_tpid);
+      push16(q, tpl.outer_tci);
+    end
+    if (tpl.vlan_count == 2) begin
+      push16(q, tpl.inner_tpid);
+      push16(q, tpl.inner_tci);
+    end
+    push16(q, tpl.ipv6 ? 16'h86DD : 16'h0800);
+    l3 = q.size();
+    local_addr = tpl.ipv6 ? tpl.local_addr : {96'b0, tpl.local_addr[31:0]};
+    remote_addr = tpl.ipv6 ? tpl.remote_addr : {96'b0, tpl.remote_addr[31:0]};
+    if (tpl.ipv6) begin
+      push32(q, {4'h6, tpl.traffic_class, tpl.flow_label});
+      push16(q, 16'(tcp_bytes + e.length));
+      q.push_back(8'd6);
+      q.push_back(tpl.hop_limit);
+      for (int i = 15; i >= 0; i--) q.push_back(local_addr[8*i+:8]);
+      for (int i = 15; i >= 0; i--) q.push_back(remote_addr[8*i+:8]);
+    end else begin
+      q.push_back(8'h45);
+      q.push_back(tpl.traffic_class);
+      push16(q, 16'(20 + tcp_bytes + e.length));
+      push16(q, e.ip_id);
+      push16(q, 16'h4000);
+      q.push_back(tpl.hop_limit);
+      q.push_back(8'd6);
+      push16(q, 16'h0);
+      push32(q, local_addr[31:0]);
+      push32(q, remote_addr[31:0]);
+      sum = csum_bytes(q, l3, l3 + 20);
+      q[l3+10] = ~sum[15:8];
+      q[l3+11] = ~sum[7:0];
+    end
+    l4 = q.size();
+    push16(q, tpl.local_port);
+    push16(q, tpl.remote_port);
+    push32(q, e.seq);
+    push32(q, e.grant.ack);
+    q.push_back(8'(tcp_bytes / 4) << 4);
+    q.push_back(e.psh ? 8'h18 : 8'h10);
+    push16(q, e.grant.window);
+    push16(q, 16'h0);
+    push16(q, 16'h0);
+    if (tpl.ts_on) begin
+      push32(q, 32'h0101080A);
+      push32(q, e.grant.ts_val);
+      push32(q, e.grant.ts_ecr);
+    end
+    for (int i = 0; i < e.length; i++)
+    q.push_back(mem.host_byte(ring_address_of(e.ctx, e.seq + 32'(i))));
+    // Pseudo-header
+    for (int i = 15; i >= 0; i--) pseudo.push_back(local_addr[8*i+:8]);
+    for (int i = 15; i >= 0; i--) pseudo.push_back(remote_addr[8*i+:8]);
+    push16(pseudo, 16'd6);
+    push16(pseudo, 16'(tcp_bytes + e.length));
+    sum = csum_bytes(q, l4, q.size(), csum_bytes(pseudo, 0, pseudo.size()));
+    q[l4+16] = ~sum[15:8];
+    q[l4+17] = ~sum[7:0];
+  endfunction
+
+  // FRAME CHECKER
+  // The frame is parsed on its own first: tags by TPID, IP version,
+  // lengths and both checksums summed over the received bytes.
+  function automatic int get16(ref byte_q_t q, input int offset);
+    return (int'(q[offset]) << 8) | int'(q[offset+1]);
+  endfunction
+
+  function automatic logic [31:0] get32(ref byte_q_t q, input int offset);
+    return {q[offset], q[offset+1], q[offset+2], q[offset+3]};
+  endfunction
+
+  function automatic void check_frame(ref byte_q_t q, input port_t port);
+    int             l3;
+    int             l4;
+    int             ether;
+    int             c;
+    int             tcp_bytes;
+    int             payload;
+    int             total;
+    bit             ipv6;
+    logic    [15:0] sum;
+    byte_q_t        pseudo;
+    byte_q_t        want;
+    expect_t        e;
+    seq_t           seq;
+    bit             psh;
+
+    l3 = 12;
+    ether = get16(q, l3);
+    while (ether == 'h8100 || ether == 'h88A8 || ether == 'h9100) begin
+      l3 += 4;
+      ether = get16(q, l3);
+    end
+    l3 += 2;
+    ipv6 = ether == 'h86DD;
+    if (!ipv6 && ether != 'h0800) begin
+      fail($sformatf("frame of %0d bytes with ethertype 0x%h", q.size(), ether));
+      return;
+    end
+    if (ipv6) begin
+      total = get16(q, l3 + 4) + 40;
+      l4 = l3 + 40;
+    end else begin
+      total = get16(q, l3 + 2);
+      l4 = l3 + 20;
+      sum = csum_bytes(q, l3, l3 + 20);
+      if (sum != 16'hFFFF) fail($sformatf("IPv4 header sums to 0x%h", sum));
+    end
+    if (l3 + total != q.size()) begin
+      fail($sformatf("IP length %0d at offset %0d in a frame of %0d bytes", total, l3, q.size()));
+      return;
+    end
+    c = get16(q, l4) - PortBase;
+    if (!conns.exists(c)) begin
+      fail($sformatf("frame from unknown port %0d", c + PortBase));
+      return;
+    end
+    tcp_bytes = int'(q[l4+12] >> 4) * 4;
+    payload = q.size() - l4 - tcp_bytes;
+    seq = get32(q, l4 + 4);
+    psh = q[l4+13][3];
+
+    for (int i = 0; i < 16; i++)
+    pseudo.push_back(ipv6 ? q[l3+8+i] : (i < 12 ? 8'h00 : q[l3+12+i-12]));
+    for (int i = 0; i < 16; i++)
+    pseudo.push_back(ipv6 ? q[l3+24+i] : (i < 12 ? 8'h00 : q[l3+16+i-12]));
+    push16(pseudo, 16'd6);
+    push16(pseudo, 16'(q.size() - l4));
+    sum = csum_bytes(q, l4, q.size(), csum_bytes(pseudo, 0, pseudo.size()));
+    if (sum != 16'hFFFF)
+      fail($sformatf("connection %0d seq 0x%h: TCP segment sums to 0x%h", c, seq, sum));
+
+    if (expected[c].size() == 0) begin
+      fail($sformatf("connection %0d: unexpected frame seq 0x%h", c, seq));
+      return;
+    end
+    while (expected[c].size() > 1 && expected[c][0].optional && expected[c][0].seq != seq) begin
+      void'(expected[c].pop_front());
+      cancelled_seen++;
+    end
+    e = expected[c].pop_front();
+    if (e.error)
+      fail($sformatf("connection %0d: segment 0x%h sent although its read failed", c, e.seq));
+    if (seq != e.seq || !e.optional && seq != conns[c].sent_next)
+      fail($sformatf(
+           "connection %0d: seq 0x%h, expected 0x%h, continuing from 0x%h",
+           c,
+           seq,
+           e.seq,
+           conns[c].sent_next
+           ));
+    if (payload != e.length || payload > int'(e.ctx.mss) || (!psh && payload != int'(e.ctx.mss)))
+      fail($sformatf(
+           "connection %0d: payload %0d, expected %0d, MSS %0d, PSH %0d",
+           c,
+           payload,
+           e.length,
+           e.ctx.mss,
+           psh
+           ));
+    if (psh != e.psh) fail($sformatf("connection %0d seq 0x%h: PSH %0d", c, seq, psh));
+    if (port != e.tpl.port) fail($sformatf("connection %0d: port %0d", c, port));
+    if (!e.optional) conns[c].sent_next = seq + 32'(payload);
+    conns[c].frames++;
+
+    build_frame(c, e, want);
+    if (want.size() != q.size()) begin
+      fail($sformatf(
+           "connection %0d seq 0x%h: %0d bytes, expected %0d", c, seq, q.size(), want.size()));
+    end else begin
+      for (int i = 0; i < q.size(); i++) begin
+        if (q[i] != want[i]) begin
+          fail($sformatf(
+               "connection %0d seq 0x%h: byte %0d is 0x%h, expected 0x%h (header %0d bytes)",
+               c,
+               seq,
+               i,
+               q[i],
+               want[i],
+               l4 + tcp_bytes
+               ));
+          break;
+        end
+      end
+    end
+    frames_checked++;
+    payload_checked += payload;
+  endfunction
+
+  // FRAME SINK
+  byte_q_t collected;
+  bit      in_frame = 0;
+  port_t   frame_port;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame = 0;
+      collected.delete();
+    end else begin
+      if (out_valid && out_ready) begin
+        if (out_beat.first != !in_frame)
+          fail($sformatf("first flag %0d inside frame %0d", out_beat.first, in_frame));
+        if (out_beat.first) begin
+          collected.delete();
+          frame_port = out_beat.port;
+          frames_started++;
+          if (first_frame_cycle < 0) first_frame_cycle = cycle;
+        end
+        if (!out_beat.last && out_beat.bytes != 6'd32) fail("short beat inside a frame");
+        if (out_beat.error) fail("error flag set");
+        for (int i = 0; i < int'(out_beat.bytes); i++) collected.push_back(out_beat.data[8*i+:8]);
+        in_frame = !out_beat.last;
+        if (out_beat.last) begin
+          last_frame_cycle = cycle;
+          frame_bytes += collected.size();
+          frames_measured++;
+          check_frame(collected, frame_port);
+        end
+      end
+      if (in_frame && !out_valid) fail("gap inside a frame");
+      out_ready <= $urandom_range(99) < ready_percent;
+    end
+  end
+
+  // ERROR SINK
+  always @(posedge clk) begin
+    if (rst_n && err_valid && err_ready) begin
+      int c;
+      int first;
+      c = int'(err.conn.id);
+      errors_reported++;
+      first = -1;
+      if (conns.exists(c)) begin
+        foreach (expected[c][i]) begin
+          if (first < 0 && expected[c][i].error) first = i;
+        end
+      end
+      if (first < 0) begin
+        fail($sformatf("read error reported for connection %0d seq 0x%h, none expected", c, err.seq
+             ));
+      end else begin
+        if (err.seq != expected[c][first].seq || err.conn.gen != conns[c].ctx.gen
+            || err.resp != axi_resp_e'(expected[c][first].resp))
+          fail($sformatf(
+               "connection %0d: error at 0x%h gen %0d resp %0d, expected 0x%h gen %0d resp %0d",
+               c,
+               err.seq,
+               err.conn.gen,
+               err.resp,
+               expected[c][first].seq,
+               conns[c].ctx.gen,
+               expected[c][first].resp
+               ));
+        while (expected[c].size() > first) void'(expected[c].pop_back());
+        conns[c].paused   = 1;
+        conns[c].next_seq = err.seq;
+      end
+    end
+  end
+
+  // STIMULUS
+  function automatic logic [15:0] random_tpid();
+    int pick = $urandom_range(2);
+    return pick == 0 ? 16'h8100 : pick == 1 ? 16'h88A8 : 16'h9100;
+  endfunction
+
+  function automatic ack_template_t random_template(int c, bit ipv6, int tags, bit ts_on);
+    ack_template_t tpl;
+    tpl.gen           = gen_t'($urandom);
+    tpl.port          = port_t'($urandom);
+    tpl.peer_mac      = {$urandom, $urandom};
+    tpl.local_mac     = {$urandom, $urandom};
+    tpl.vlan_count    = 2'(tags);
+    tpl.outer_tpid    = random_tpid();
+    tpl.outer_tci     = 16'($urandom);
+    tpl.inner_tpid    = 16'h8100;
+    tpl.inner_tci     = 16'($urandom);
+    tpl.ipv6          = ipv6;
+    tpl.hop_limit     = 8'($urandom);
+    tpl.traffic_class = 8'($urandom);
+    tpl.flow_label    = 20'($urandom);
+    tpl.remote_addr   = {$urandom, $urandom, $urandom, $urandom};
+    tpl.local_addr    = {$urandom, $urandom, $urandom, $urandom};
+    tpl.remote_port   = 16'($urandom);
+    tpl.local_port    = 16'(PortBase + c);
+    tpl.ts_on         = ts_on;
+    tpl.sack_ok       = 1'($urandom);
+    return tpl;
+  endfunction
+
+  task automatic write_context(int c);
+    @(posedge clk);
+    ctx_valid <= 1'b1;
+    ctx_conn  <= conn_id_t'(c);
+    ctx_data  <= conns[c].ctx;
+    do @(posedge clk); while (!ctx_ready);
+    ctx_valid <= 1'b0;
+  endtask
+
+  // Installs connection c with a fresh ring position and template
+  task automatic install(int c, bit ipv6, int tags, bit ts_on, int mss, int ring_log2, int fill,
+                         int start_offset = -1, int gen = -1);
+    conn_t entry;
+    entry.tpl = random_template(c, ipv6, tags, ts_on);
+    if (gen >= 0) entry.tpl.gen = gen_t'(gen);
+    entry.ctx.gen       = entry.tpl.gen;
+    entry.ctx.ring_base = RingArea + 64'(c) * RingSpacing;
+    entry.ctx.ring_log2 = 5'(ring_log2);
+    entry.ctx.iss       = $urandom;
+    entry.ctx.mss       = 16'(mss);
+    entry.fill          = fill;
+    if (start_offset < 0) start_offset = $urandom_range((1 << ring_log2) - 1);
+    entry.next_seq  = entry.ctx.iss + 32'd1 + 32'(start_offset);
+    entry.sent_next = entry.next_seq;
+    entry.paused    = 0;
+    entry.frames    = 0;
+    conns[c]        = entry;
+    expected[c]     = {};
+    foreach (mem.regions[i]) if (mem.regions[i].base == entry.ctx.ring_base) mem.regions.delete(i);
+    mem.regions.push_back('{entry.ctx.ring_base, 64'd1 << ring_log2, fill});
+    write_context(c);
+  endtask
+
+  // Expected segments of one grant. A segment fails when any beat that
+  // holds one of its bytes is answered with an error.
+  function automatic void add_grant(int c, int length, bit produce = 1, gen_t gen_offset = '0,
+                                    int seq_offset = 0, int window = -1, int ip_id = -1);
+    tso_grant_t g;
+    int         mss;
+    int         done;
+    int         index;
+    g.conn.id = conn_id_t'(c);
+    g.conn.gen = conns[c].ctx.gen + gen_offset;
+    g.seq = conns[c].next_seq + 32'(seq_offset);
+    g.length = GrantLenBits'(length);
+    g.ack = $urandom;
+    g.window = window < 0 ? 16'($urandom) : 16'(window);
+    g.ts_val = $urandom;
+    g.ts_ecr = $urandom;
+    g.ip_id = ip_id < 0 ? 16'($urandom) : 16'(ip_id);
+    grant_todo.push_back(g);
+    if (!produce) return;
+    mss   = int'(conns[c].ctx.mss);
+    done  = 0;
+    index = 0;
+    while (done < length) begin
+      expect_t e;
+      e.seq    = g.seq + 32'(done);
+      e.length = length - done > mss ? mss : length - done;
+      e.psh    = done + e.length == length;
+      e.ip_id  = g.ip_id + 16'(index);
+      e.grant  = g;
+      e.error  = 0;
+      e.resp   = 2'b00;
+      e.tpl    = conns[c].tpl;
+      e.ctx    = conns[c].ctx;
+      e.optional = 0;
+      if (mem.error_beats.size() != 0) begin
+        int b;
+        b = 0;
+        while (b < e.length) begin
+          longint unsigned address;
+          address = ring_address(c, e.seq + 32'(b));
+          if (mem.error_beats.exists(address & ~64'd31) && !e.error) begin
+            e.error = 1;
+            e.resp  = mem.error_beats[address&~64'd31];
+          end
+          b += 32 - int'(address % 32);
+        end
+      end
+      expected[c].push_back(e);
+      done += e.length;
+      index++;
+    end
+    conns[c].next_seq = g.seq + 32'(length);
+  endfunction
+
+  function automatic int pending_frames();
+    int count;
+    count = 0;
+    foreach (expected[c]) foreach (expected[c][i]) count += int'(!expected[c][i].optional);
+    return count;
+  endfunction
+
+  task automatic wait_drained(string phase);
+    longint start;
+    start = cycle;
+    while ((grant_todo.size() != 0 || pending_frames() != 0 || grant_valid) && cycle - start < PhaseLimit)
+      @(posedge clk);
+    repeat (200) @(posedge clk);
+    foreach (expected[c]) begin
+      while (expected[c].size() != 0 && expected[c][0].optional) begin
+        void'(expected[c].pop_front());
+        cancelled_seen++;
+      end
+    end
+    if (grant_todo.size() != 0 || pending_frames() != 0) begin
+      fail(
+          $sformatf(
+          "%s: %0d grants not taken, %0d frames missing", phase, grant_todo.size(), pending_frames()
+          ));
+      foreach (expected[c]) begin
+        if (expected[c].size() != 0)
+          $display(
+              "  connection %0d: next 0x%h, %0d segments", c, expected[c][0].seq, expected[c].size()
+          );
+      end
+    end
+  endtask
+
+  task automatic reset_dut(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    grant_todo.delete();
+    foreach (expected[c]) expected[c].delete();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic set_traffic(int ready, int tpl_ready_pct, int ar_ready, int r_valid, int latency,
+                             int extra);
+    ready_percent     = ready;
+    tpl_percent       = tpl_ready_pct;
+    mem.ready_percent = ar_ready;
+    mem.valid_percent = r_valid;
+    mem.latency       = latency;
+    mem.extra_max     = extra;
+  endtask
+
+  // PHASES
+  // One 400-byte grant into an idle unit, one burst of 13 beats
+  task automatic phase_latency();
+    $display("phase latency");
+    set_traffic(100, 100, 100, 100, 533, 0);
+    install(70, 0, 0, 1, 1460, 16, 0, 0);
+    repeat (10) @(posedge clk);
+    add_grant(70, 400);
+    wait_drained("latency");
+    $display(
+        "  grant taken to read request taken %0d cycles, last read beat to first frame beat %0d cycles",
+        request_cycle - grant_cycle, start_cycle - data_cycle);
+    if (request_cycle - grant_cycle > GrantToRead || start_cycle - data_cycle > DataToFrame)
+      fail("latency above the documented figures");
+  endtask
+
+  task automatic phase_sweep();
+    int c;
+    int lengths[6];
+    $display("phase sweep");
+    set_traffic(80, 70, 90, 95, 533, 64);
+    c = 0;
+    for (int ipv6 = 0; ipv6 < 2; ipv6++) begin
+      for (int tags = 0; tags < 3; tags++) begin
+        for (int ts_on = 0; ts_on < 2; ts_on++) begin
+          install(c, ipv6[0], tags, ts_on[0], c % 3 == 0 ? 1460 : c % 3 == 1 ? 512 : 8920, 16,
+                  c % 4 == 3 ? 1 : 0);
+          lengths = '{
+              1,
+              63,
+              int'(conns[c].ctx.mss) - 1,
+              int'(conns[c].ctx.mss),
+              int'(conns[c].ctx.mss) + 1,
+              2 * int'(conns[c].ctx.mss) + 17
+          };
+          foreach (lengths[i]) add_grant(c, lengths[i]);
+          c++;
+        end
+      end
+    end
+    wait_drained("sweep");
+  endtask
+
+  task automatic phase_rings();
+    $display("phase rings");
+    set_traffic(90, 90, 100, 100, 533, 32);
+    // Ring wrap in a 4 KiB ring, starting on an odd lane
+    install(20, 0, 0, 1, 1460, 12, 0, 4096 - 1001);
+    add_grant(20, 3000);
+    // Page splits in a 64 KiB ring
+    install(21, 1, 1, 1, 1460, 16, 0, 4000);
+    add_grant(21, 9000);
+    // The largest grant, across the end of a 64 KiB ring
+    install(22, 0, 2, 0, 8920, 16, 0, 65536 - 7);
+    add_grant(22, 65536);
+    // Ones everywhere, so the payload sums fold over and over
+    install(23, 0, 0, 0, 1448, 14, 1, 3);
+    add_grant(23, 12000);
+    // All-zero payload
+    install(24, 1, 0, 0, 1440, 13, 2, 5);
+    add_grant(24, 5000);
+    wait_drained("rings");
+  endtask
+
+  task automatic phase_random(int grants, int conn_count);
+    $display("phase random");
+    set_traffic(30 + $urandom_range(70), 70, 80, 90, 533, 300);
+    grant_gap_percent = 20;
+    for (int c = 30; c < 30 + conn_count; c++) begin
+      int mss;
+      mss = $urandom_range(1) ? 1460 : $urandom_range(MinMss, MaxMss);
+      install(c, 1'($urandom), $urandom_range(2), 1'($urandom), mss, $urandom_range(12, 18),
+              $urandom_range(99) < 10 ? 1 : 0);
+    end
+    for (int i = 0; i < grants; i++) begin
+      int c;
+      int ring;
+      int pick;
+      int length;
+      c = 30 + $urandom_range(conn_count - 1);
+      ring = 1 << conns[c].ctx.ring_log2;
+      pick = $urandom_range(99);
+      if (pick < 30) length = $urandom_range(1, 2 * int'(conns[c].ctx.mss));
+      else if (pick < 90) length = $urandom_range(1, 16384);
+      else length = $urandom_range(1, 65536);
+      if (length > ring) length = ring;
+      add_grant(c, length);
+    end
+    wait_drained("random");
+    grant_gap_percent = 0;
+  endtask
+
+  // Moves the connection's next byte to sequence number seq, keeping its ring position
+  task automatic place_seq(int c, seq_t seq);
+    seq_t offset;
+    offset = (conns[c].next_seq - conns[c].ctx.iss - 32'd1) & ((32'd1 << conns[c].ctx.ring_log2) - 1);
+    conns[c].ctx.iss = seq - 32'd1 - offset;
+    conns[c].next_seq = seq;
+    conns[c].sent_next = seq;
+    write_context(c);
+  endtask
+
+  // One-segment grant whose window and IP ID are chosen so that the TCP and
+  // IPv4 sums fold to the targets (checksum fields ~tcp_target, ~ip_target)
+  task automatic steered_grant(int c, int length, logic [15:0] tcp_target, logic [15:0] ip_target);
+    byte_q_t        q;
+    expect_t        e;
+    int             l3;
+    int             l4;
+    logic    [15:0] window;
+    logic    [15:0] ip_id;
+    add_grant(c, length, 1, 0, 0, 0, 0);
+    e  = expected[c][$];
+    l3 = l2_length(e.tpl);
+    l4 = l3 + (e.tpl.ipv6 ? 40 : 20);
+    build_frame(c, e, q);
+    window = csum_add(tcp_target, {q[l4+16], q[l4+17]});
+    ip_id = csum_add(ip_target, {q[l3+10], q[l3+11]});
+    grant_todo[$].window = window;
+    grant_todo[$].ip_id = ip_id;
+    expected[c][$].grant = grant_todo[$];
+    expected[c][$].ip_id = ip_id;
+    build_frame(c, expected[c][$], q);
+    if ({q[l4+16], q[l4+17]} != ~tcp_target || !e.tpl.ipv6 && {q[l3+10], q[l3+11]} != ~ip_target)
+      fail($sformatf("carry stimulus for connection %0d missed its target", c));
+  endtask
+
+  // Sums that fold with an end-around carry. Ones in the payload and the
+  // sequence number make the unfolded per-segment sum large, and a zero
+  // payload at sequence zero leaves the per-grant sum alone to carry.
+  task automatic phase_carry();
+    int          c;
+    logic [15:0] target;
+    $display("phase carry");
+    set_traffic(100, 100, 100, 100, 533, 16);
+    for (int i = 0; i < 24; i++) begin
+      c = 80 + i;
+      install(c, i[0], i % 3, i[1], 1460, 14, i < 12 ? 1 : 2);
+      if (i < 12) begin
+        place_seq(c, {16'hFFFF, 16'($urandom)});
+        steered_grant(c, 200 + i, i % 4 == 0 ? 16'hFFFF : 16'(i % 4), 16'd1);
+      end else begin
+        place_seq(c, 32'h0);
+        target = 16'(2 + tcp_length(conns[c].tpl) + 300 + i + 8);
+        steered_grant(c, 300 + i, target, 16'd2);
+      end
+    end
+    wait_drained("carry");
+  endtask
+
+  task automatic phase_errors();
+    longint unsigned bad;
+    int refused_before;
+    int stale_before;
+    int cancelled_before;
+    longint start;
+    expect_t old[$];
+    $display("phase errors");
+    set_traffic(90, 90, 100, 100, 533, 100);
+    err_percent = 30;
+    install(40, 0, 0, 1, 1460, 16, 0, 100);
+    install(41, 1, 1, 1, 1460, 16, 0, 200);
+    install(42, 0, 0, 0, 1460, 16, 0, 300);
+    install(43, 0, 2, 1, 4000, 16, 0, 301);
+    // SLVERR on one beat of connection 41, DECERR on one of 43
+    bad = ring_address(41, conns[41].next_seq + 32'd5000) & ~64'd31;
+    mem.error_beats[bad] = 2'b10;
+    bad = ring_address(43, conns[43].next_seq + 32'd9001) & ~64'd31;
+    mem.error_beats[bad] = 2'b11;
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 40; c < 44; c++) add_grant(c, 6000);
+    end
+    wait_drained("errors");
+    if (!conns[41].paused || !conns[43].paused || errors_reported != 2)
+      fail($sformatf(
+           "%0d errors reported, expected one each for connections 41 and 43", errors_reported));
+
+    // A grant for a paused connection is refused unless it starts at the
+    // stop sequence, and one with an old generation is stale
+    refused_before = refused_pulses;
+    stale_before   = stale_pulses;
+    add_grant(41, 3000, 0, 0, 1460);
+    add_grant(40, 3000, 0, 4'd1);
+    add_grant(40, 3000);
+    wait_drained("refused");
+    if (refused_pulses != refused_before + 1 || stale_pulses != stale_before + 1)
+      fail($sformatf(
+           "%0d refused and %0d stale grants, expected one each",
+           refused_pulses - refused_before,
+           stale_pulses - stale_before
+           ));
+
+    // Grants from the failed segment resume once the memory answers
+    mem.error_beats.delete();
+    conns[41].paused = 0;
+    conns[43].paused = 0;
+    add_grant(41, 20000);
+    add_grant(43, 20000);
+    add_grant(42, 7000);
+    wait_drained("resume");
+
+    // Resume as soon as the error is reported, with later segments still in flight
+    install(44, 0, 1, 1, 1460, 16, 0, 64);
+    mem.error_beats[ring_address(44, conns[44].next_seq+32'd3000)&~64'd31] = 2'b10;
+    for (int i = 0; i < 4; i++) add_grant(44, 16000);
+    start = cycle;
+    while (!conns[44].paused && cycle - start < PhaseLimit) @(posedge clk);
+    mem.error_beats.delete();
+    conns[44].paused = 0;
+    add_grant(44, 20000);
+    wait_drained("resume in flight");
+    if (errors_reported != 3) fail($sformatf("%0d errors reported, expected 3", errors_reported));
+
+    // A new generation while grants of the old one are in flight
+    install(45, 1, 0, 1, 2000, 17, 0);
+    for (int i = 0; i < 5; i++) add_grant(45, 12000);
+    repeat (900) @(posedge clk);
+    old = expected[45];
+    foreach (old[i]) old[i].optional = 1;
+    install(45, 1, 0, 1, 2000, 17, 0, -1, int'(conns[45].ctx.gen + 4'd1));
+    expected[45] = old;
+    add_grant(45, 10000);
+    cancelled_before = cancelled_seen;
+    wait_drained("new generation");
+    if (cancelled_seen == cancelled_before) fail("no segment of the old generation was cancelled");
+    $display("  %0d segments of the old generation cancelled", cancelled_seen - cancelled_before);
+    err_percent = 100;
+  endtask
+
+  task automatic phase_reset();
+    int taken_first;
+    $display("phase reset");
+    set_traffic(70, 80, 90, 90, 533, 50);
+    install(50, 0, 1, 1, 1460, 16, 0);
+    install(51, 1, 0, 0, 1460, 16, 0);
+    for (int i = 0; i < 10; i++) add_grant(50 + i % 2, 9000);
+    repeat (2500) @(posedge clk);
+    if (frames_checked == 0) fail("reset phase: no frame before the reset");
+    reset_dut(5);
+
+    // Context write and grant offered in the first cycle after reset: taken in the next one
+    conns[52] = conns[50];
+    conns[52].tpl.local_port = 16'(PortBase + 52);
+    conns[52].ctx.ring_base = RingArea + 64'd52 * RingSpacing;
+    conns[52].ctx.gen = conns[52].ctx.gen + 4'd3;
+    conns[52].tpl.gen = conns[52].ctx.gen;
+    conns[52].sent_next = conns[52].next_seq;
+    expected[52] = {};
+    mem.regions.push_back('{conns[52].ctx.ring_base, 64'd1 << conns[52].ctx.ring_log2, 0});
+    ctx_valid = 1'b1;
+    ctx_conn  = conn_id_t'(52);
+    ctx_data  = conns[52].ctx;
+    add_grant(52, 4000);
+    grant_valid = 1'b1;
+    grant       = grant_todo[0];
+    @(posedge clk);
+    taken_first = int'(ctx_ready) + int'(grant_ready);
+    #0.1;
+    @(posedge clk);
+    if (taken_first != 0 || !ctx_ready || !grant_ready)
+      fail($sformatf(
+           "first cycle after reset: ready %0d, then context %0d grant %0d",
+           taken_first,
+           ctx_ready,
+           grant_ready
+           ));
+    ctx_valid <= 1'b0;
+    wait_drained("reset");
+
+    // The other connections start again after a new install
+    install(50, 0, 1, 1, 1460, 16, 0);
+    add_grant(50, 7000);
+    wait_drained("after reset");
+  endtask
+
+  task automatic measure(string name, bit ipv6, int tags, bit ts_on, int mss, int grants);
+    longint cycles;
+    real    payload_gbps;
+    real    wire_gbps;
+    longint bytes_before;
+    int     frames_before;
+    int     payload_before;
+    set_traffic(100, 100, 100, 100, 533, 0);
+    for (int c = 60; c < 64; c++) install(c, ipv6, tags, ts_on, mss, 20, 0);
+    repeat (50) @(posedge clk);
+    first_frame_cycle = -1;
+    bytes_before = frame_bytes;
+    frames_before = frames_measured;
+    payload_before = payload_checked;
+    for (int i = 0; i < grants; i++) add_grant(60 + i % 4, 65536);
+    wait_drained(name);
+    cycles = last_frame_cycle - first_frame_cycle + 1;
+    payload_gbps = real'(payload_checked - payload_before) * 8.0 * ClockGHz / real'(cycles);
+    // On the wire each frame adds its FCS, preamble and the minimum gap
+    wire_gbps = real'(frame_bytes - bytes_before + (frames_measured - frames_before) * 24) * 8.0 * ClockGHz
+                / real'(cycles);
+    $display(
+        "throughput %s: %0d frames in %0d cycles, payload %0.1f Gb/s, wire %0.1f Gb/s, peak reads %0d",
+        name, frames_measured - frames_before, cycles, payload_gbps, wire_gbps,
+        mem.outstanding_max);
+    if (wire_gbps < 100.0) fail($sformatf("throughput %s below 100 Gb/s", name));
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_tso: %0d connections, seed %0d", CFG.conn_count, seed);
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    phase_latency();
+    phase_sweep();
+    phase_rings();
+    phase_carry();
+    phase_errors();
+    phase_random(150, 12);
+    phase_reset();
+    mem.outstanding_max = 0;
+    measure("IPv4 MSS 1460 timestamps", 0, 0, 1, 1460, 16);
+    measure("IPv6 two tags MSS 8920 timestamps", 1, 2, 1, 8920, 12);
+
+    repeat (100) @(posedge clk);
+    if (mem.errors != 0) fail($sformatf("memory model found %0d protocol errors", mem.errors));
+    if (sent_pulses != frames_started)
+      fail($sformatf("sent_o pulsed %0d times for %0d frames started", sent_pulses, frames_started
+           ));
+    $display(
+        "checked %0d frames, %0d payload bytes, %0d bursts, %0d error beats, %0d beats interleaved",
+        frames_checked, payload_checked, mem.bursts, mem.error_responses, mem.interleaved);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,520 @@
+// Transmit segmentation: grants of new data to frames for the egress.
+module flt_tso #(
+    parameter flt_pkg::cfg_t CFG = flt_pkg::CFG_100G,
+    parameter type rd_req_t = flt_pkg::axi_rd_req_t,
+    parameter type rd_rsp_t = flt_pkg::axi_rd_rsp_t,
+    localparam int unsigned ConnAddrBits = $clog2(CFG.conn_count)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // GRANTS
+    input  logic                    grant_valid_i,
+    output logic                    grant_ready_o,
+    input  flt_tso_pkg::tso_grant_t grant_i,
+
+    // SEND CONTEXT WRITE
+    input  logic                  ctx_wr_valid_i,
+    output logic                  ctx_wr_ready_o,
+    input  flt_pkg::conn_id_t     ctx_wr_conn_i,
+    input  flt_tso_pkg::tso_ctx_t ctx_wr_data_i,
+
+    // TEMPLATE READ
+    output logic                   tpl_rd_valid_o,
+    input  logic                   tpl_rd_ready_i,
+    output flt_pkg::conn_id_t      tpl_rd_conn_o,
+    input  logic                   tpl_rd_rsp_valid_i,
+    input  flt_pkg::ack_template_t tpl_rd_rsp_data_i,
+
+    // HOST READS
+    output logic    rd_req_valid_o,
+    input  logic    rd_req_ready_i,
+    output rd_req_t rd_req_o,
+    input  logic    rd_rsp_valid_i,
+    input  rd_rsp_t rd_rsp_i,
+
+    // FRAMES FOR EGRESS CLASS EG_NEW
+    output logic           out_valid_o,
+    input  logic           out_ready_i,
+    output flt_pkg::beat_t out_beat_o,
+
+    // READ ERRORS
+    output logic                    err_valid_o,
+    input  logic                    err_ready_i,
+    output flt_tso_pkg::tso_error_t err_o,
+
+    // EVENTS
+    output logic sent_o,    // frame started
+    output logic stale_o,   // grant dropped for its generation
+    output logic refused_o  // grant dropped, connection paused
+);
+
+  import flt_pkg::*;
+  import flt_tso_pkg::*;
+
+  localparam int unsigned GrantCountBits = GrantSlotBits + 1;
+  localparam int unsigned HdrPipe = 4;
+
+  typedef logic [SegSlotBits-1:0] slot_t;
+  typedef logic [GrantSlotBits-1:0] grant_slot_t;
+  typedef logic [BufBeatBits-1:0] buf_index_t;
+
+  // RUN FLAG
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) run_q <= 1'b0;
+    else run_q <= 1'b1;
+  end
+
+  // GRANT QUEUE
+  logic       head_valid;
+  logic       head_ready;
+  tso_grant_t head;
+
+  flt_fifo #(
+      .T    (tso_grant_t),
+      .DEPTH(4)
+  ) u_grants (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (grant_valid_i),
+      .in_ready_o (grant_ready_o),
+      .in_data_i  (grant_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_ready),
+      .out_data_o (head),
+      .count_o    ()
+  );
+
+  // SEND CONTEXTS AND PAUSED CONNECTIONS
+  logic                          ctx_write;
+  logic                          ctx_read;
+  tso_ctx_t                      ctx_data;
+  logic     [CFG.conn_count-1:0] paused_q;
+  logic                          pause_set;
+  conn_id_t                      pause_conn;
+  seq_t                          pause_seq;
+  seq_t                          stop_data;
+  logic                          resume;
+
+  assign ctx_wr_ready_o = run_q;
+  assign ctx_write      = ctx_wr_valid_i && ctx_wr_ready_o;
+
+  flt_ram_1r1w #(
+      .DEPTH(CFG.conn_count),
+      .WIDTH($bits(tso_ctx_t))
+  ) u_contexts (
+      .clk_i    (clk_i),
+      .rd_en_i  (ctx_read),
+      .rd_addr_i(head.conn.id[ConnAddrBits-1:0]),
+      .rd_data_o(ctx_data),
+      .wr_en_i  (ctx_write),
+      .wr_addr_i(ctx_wr_conn_i[ConnAddrBits-1:0]),
+      .wr_data_i(ctx_wr_data_i)
+  );
+
+  // Sequence at which a paused connection stopped
+  flt_ram_1r1w #(
+      .DEPTH(CFG.conn_count),
+      .WIDTH($bits(seq_t))
+  ) u_stops (
+      .clk_i    (clk_i),
+      .rd_en_i  (ctx_read),
+      .rd_addr_i(head.conn.id[ConnAddrBits-1:0]),
+      .rd_data_o(stop_data),
+      .wr_en_i  (pause_set),
+      .wr_addr_i(pause_conn[ConnAddrBits-1:0]),
+      .wr_data_i(pause_seq)
+  );
+
+  // GRANT INTAKE
+  // The template and the context are read together. The template answers
+  // two cycles after its read is taken and the context one cycle after.
+  typedef enum logic [1:0] {
+    IN_IDLE,
+    IN_CONTEXT,
+    IN_TEMPLATE,
+    IN_CHECK
+  } intake_e;
+
+  intake_e                            intake_q;
+  tso_grant_t                         intake_grant_q;
+  tso_ctx_t                           intake_ctx_q;
+  ack_template_t                      intake_tpl_q;
+  logic                               pending_q;  // grant checked, waiting for the walker
+  tso_grant_t                         pending_grant_q;
+  tso_ctx_t                           pending_ctx_q;
+  grant_slot_t                        pending_slot_q;
+  logic                               pending_take;
+  grant_slot_t                        grant_alloc_q;
+  logic          [GrantCountBits-1:0] grants_used_q;
+  logic                               check_stale;
+  logic                               check_paused;
+  logic                               check_resume;
+  seq_t                               intake_stop_q;
+  logic                               stop_forward_q;
+  seq_t                               stop_forward_data_q;
+  logic                               stop_hit;  // pause of the connection in intake
+  logic                               accept;
+  logic                               accept_cancel;
+  logic                               ctx_hit;  // context write for the grant in intake
+  logic                               ctx_forward_q;
+  tso_ctx_t                           ctx_forward_data_q;
+
+  assign tpl_rd_valid_o = run_q && intake_q == IN_IDLE && head_valid && !pending_q
+                          && grants_used_q < GrantCountBits'(GrantSlots);
+  assign tpl_rd_conn_o = head.conn.id;
+  assign head_ready = tpl_rd_valid_o && tpl_rd_ready_i;
+  assign ctx_read = head_ready;
+
+  assign check_stale  = intake_ctx_q.gen != intake_grant_q.conn.gen || intake_tpl_q.gen != intake_grant_q.conn.gen;
+  assign check_resume = intake_grant_q.seq == intake_stop_q;
+  assign check_paused = paused_q[intake_grant_q.conn.id[ConnAddrBits-1:0]] && !check_resume;
+  assign accept = intake_q == IN_CHECK && !check_stale && !check_paused;
+  assign resume = accept && paused_q[intake_grant_q.conn.id[ConnAddrBits-1:0]];
+
+  // Pauses and context writes that meet a grant in intake are forwarded to
+  // it, because the RAM reads have already been made.
+  assign stop_hit = pause_set
+                    && pause_conn == (intake_q == IN_IDLE ? head.conn.id : intake_grant_q.conn.id);
+
+  // A context write that meets a grant in intake is forwarded to it, because
+  // the RAM read has already been made.
+  assign ctx_hit = ctx_write
+                   && ctx_wr_conn_i == (intake_q == IN_IDLE ? head.conn.id : intake_grant_q.conn.id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intake_q <= IN_IDLE;
+      pending_q <= 1'b0;
+      stale_o <= 1'b0;
+      refused_o <= 1'b0;
+      ctx_forward_q <= 1'b0;
+      stop_forward_q <= 1'b0;
+    end else begin
+      if (head_ready) ctx_forward_q <= ctx_hit;
+      if (head_ready) stop_forward_q <= stop_hit;
+      unique case (intake_q)
+        IN_IDLE: if (head_ready) intake_q <= IN_CONTEXT;
+        IN_CONTEXT: intake_q <= IN_TEMPLATE;
+        IN_TEMPLATE: intake_q <= IN_CHECK;
+        default: intake_q <= IN_IDLE;
+      endcase
+      if (accept) pending_q <= 1'b1;
+      else if (pending_take) pending_q <= 1'b0;
+      stale_o   <= intake_q == IN_CHECK && check_stale;
+      refused_o <= intake_q == IN_CHECK && !check_stale && check_paused;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_ready) intake_grant_q <= head;
+    if (head_ready) ctx_forward_data_q <= ctx_wr_data_i;
+    if (intake_q == IN_CONTEXT) begin
+      intake_ctx_q <= ctx_hit ? ctx_wr_data_i : ctx_forward_q ? ctx_forward_data_q : ctx_data;
+    end
+    if (intake_q == IN_TEMPLATE && ctx_hit) intake_ctx_q <= ctx_wr_data_i;
+    if (head_ready) stop_forward_data_q <= pause_seq;
+    if (intake_q == IN_CONTEXT) begin
+      intake_stop_q <= stop_hit ? pause_seq : stop_forward_q ? stop_forward_data_q : stop_data;
+    end
+    if (intake_q == IN_TEMPLATE && stop_hit) intake_stop_q <= pause_seq;
+    if (tpl_rd_rsp_valid_i) intake_tpl_q <= tpl_rd_rsp_data_i;
+    if (accept) begin
+      pending_grant_q <= intake_grant_q;
+      pending_ctx_q   <= ctx_hit ? ctx_wr_data_i : intake_ctx_q;
+      pending_slot_q  <= grant_alloc_q;
+    end
+  end
+
+  // PAUSED CONNECTIONS
+  // A grant that starts at the stop sequence resumes the connection, and a
+  // context write (an install) clears the pause. A new pause wins over both.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paused_q <= '0;
+    end else begin
+      if (ctx_write) paused_q[ctx_wr_conn_i[ConnAddrBits-1:0]] <= 1'b0;
+      if (resume) paused_q[intake_grant_q.conn.id[ConnAddrBits-1:0]] <= 1'b0;
+      if (pause_set) paused_q[pause_conn[ConnAddrBits-1:0]] <= 1'b1;
+    end
+  end
+
+  // HEADER TABLE
+  logic                         hdr_valid;
+  tso_hdr_t                     hdr;
+  grant_slot_t                  hdr_slot_q  [HdrPipe];
+  logic        [GrantSlots-1:0] hdr_ready_q;
+  logic                         hdr_rd_en;
+  grant_slot_t                  hdr_rd_addr;
+  tso_hdr_t                     hdr_rd_data;
+
+  flt_tso_hdr u_hdr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (accept),
+      .in_tpl_i   (intake_tpl_q),
+      .in_grant_i (intake_grant_q),
+      .out_valid_o(hdr_valid),
+      .out_hdr_o  (hdr)
+  );
+
+  always_ff @(posedge clk_i) begin
+    hdr_slot_q[0] <= grant_alloc_q;
+    for (int unsigned i = 1; i < HdrPipe; i++) hdr_slot_q[i] <= hdr_slot_q[i-1];
+  end
+
+  flt_ram_1r1w #(
+      .DEPTH(GrantSlots),
+      .WIDTH($bits(tso_hdr_t))
+  ) u_headers (
+      .clk_i    (clk_i),
+      .rd_en_i  (hdr_rd_en),
+      .rd_addr_i(hdr_rd_addr),
+      .rd_data_o(hdr_rd_data),
+      .wr_en_i  (hdr_valid),
+      .wr_addr_i(hdr_slot_q[HdrPipe-1]),
+      .wr_data_i(hdr)
+  );
+
+  // CANCELLED GRANTS
+  // A read error cancels every grant of its connection that is in the unit,
+  // and a context write with a new generation cancels those of the old one.
+  // Their segments are dropped, so a resume never sends bytes beyond a hole.
+  conn_ref_t                    grant_conn_q[GrantSlots];
+  logic        [GrantSlots-1:0] cancel_q;
+  grant_slot_t                  check_grant;
+
+  assign accept_cancel = pause_set && pause_conn == intake_grant_q.conn.id
+                         || ctx_write && ctx_wr_conn_i == intake_grant_q.conn.id
+                            && ctx_wr_data_i.gen != intake_grant_q.conn.gen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < GrantSlots; g++) begin
+        if (accept && grant_alloc_q == grant_slot_t'(g)) begin
+          cancel_q[g] <= accept_cancel;
+        end else if (pause_set && grant_conn_q[g].id == pause_conn
+                     || ctx_write && grant_conn_q[g].id == ctx_wr_conn_i
+                        && grant_conn_q[g].gen != ctx_wr_data_i.gen) begin
+          cancel_q[g] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) grant_conn_q[grant_alloc_q] <= intake_grant_q.conn;
+  end
+
+  // SEGMENT TABLE
+  logic                      seg_write;
+  slot_t                     seg_write_slot;
+  tso_seg_t                  seg_write_data;
+  tso_seg_t   [SegSlots-1:0] seg_q;
+  logic       [SegSlots-1:0] seg_valid_q;
+  logic       [SegSlots-1:0] seg_done_q;
+  slot_t                     retire_slot_q;
+  logic                      retire;
+  buf_index_t                free_index_q;
+  buf_index_t                retire_beats;
+  logic                      grant_release;
+  logic                      drop;
+  slot_t                     drop_slot;
+  logic                      sent_slot_valid;
+  slot_t                     sent_slot;
+
+  always_ff @(posedge clk_i) begin
+    if (seg_write) seg_q[seg_write_slot] <= seg_write_data;
+  end
+
+  // Segments retire in slot order and return their buffer beats and, for
+  // the last of a grant, the grant slot.
+  assign retire        = seg_done_q[retire_slot_q];
+  assign retire_beats  = seg_q[retire_slot_q].buf_free - free_index_q;
+  assign grant_release = retire && seg_q[retire_slot_q].last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_valid_q   <= '0;
+      seg_done_q    <= '0;
+      retire_slot_q <= '0;
+      free_index_q  <= '0;
+      grant_alloc_q <= '0;
+      grants_used_q <= '0;
+      hdr_ready_q   <= '0;
+    end else begin
+      if (seg_write) seg_valid_q[seg_write_slot] <= 1'b1;
+      if (drop) seg_done_q[drop_slot] <= 1'b1;
+      if (sent_slot_valid) seg_done_q[sent_slot] <= 1'b1;
+      if (retire) begin
+        seg_valid_q[retire_slot_q] <= 1'b0;
+        seg_done_q[retire_slot_q]  <= 1'b0;
+        retire_slot_q              <= retire_slot_q + slot_t'(1);
+        free_index_q               <= seg_q[retire_slot_q].buf_free;
+      end
+
+      if (accept) begin
+        grant_alloc_q <= grant_alloc_q + grant_slot_t'(1);
+        hdr_ready_q[grant_alloc_q] <= 1'b0;
+      end
+      if (hdr_valid) hdr_ready_q[hdr_slot_q[HdrPipe-1]] <= 1'b1;
+      grants_used_q <= grants_used_q + GrantCountBits'(accept) - GrantCountBits'(grant_release);
+    end
+  end
+
+  // ISSUE
+  flt_tso_issue #(
+      .rd_req_t(rd_req_t)
+  ) u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_valid_i    (pending_q),
+      .in_ready_o    (pending_take),
+      .in_grant_i    (pending_grant_q),
+      .in_ctx_i      (pending_ctx_q),
+      .in_slot_i     (pending_slot_q),
+      .seg_valid_o   (seg_write),
+      .seg_slot_o    (seg_write_slot),
+      .seg_o         (seg_write_data),
+      .retire_i      (retire),
+      .retire_beats_i(retire_beats),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (rd_req_o)
+  );
+
+  // LANDING
+  logic                           buf_wr_en;
+  buf_index_t                     buf_wr_addr;
+  logic            [BeatBits-1:0] buf_wr_data;
+  tso_seg_status_t [SegSlots-1:0] land_status;
+  tso_seg_status_t [SegSlots-1:0] emit_status;
+
+  flt_tso_land #(
+      .rd_rsp_t(rd_rsp_t)
+  ) u_land (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_i      (rd_rsp_i),
+      .seg_valid_i   (seg_valid_q),
+      .seg_i         (seg_q),
+      .alloc_i       (seg_write),
+      .alloc_slot_i  (seg_write_slot),
+      .buf_wr_en_o   (buf_wr_en),
+      .buf_wr_addr_o (buf_wr_addr),
+      .buf_wr_data_o (buf_wr_data),
+      .status_o      (land_status)
+  );
+
+  // A segment is ready to go once its grant's header is in the table as well.
+  always_comb begin
+    for (int unsigned s = 0; s < SegSlots; s++) begin
+      emit_status[s] = land_status[s];
+      emit_status[s].ready = land_status[s].ready && hdr_ready_q[seg_q[s].grant];
+    end
+  end
+
+  // TRANSMIT BUFFER
+  logic                      buf_rd_en;
+  buf_index_t                buf_rd_addr;
+  logic       [BeatBits-1:0] buf_rd_data;
+
+  flt_ram_1r1w #(
+      .DEPTH(BufBeats),
+      .WIDTH(BeatBits)
+  ) u_buffer (
+      .clk_i    (clk_i),
+      .rd_en_i  (buf_rd_en),
+      .rd_addr_i(buf_rd_addr),
+      .rd_data_o(buf_rd_data),
+      .wr_en_i  (buf_wr_en),
+      .wr_addr_i(buf_wr_addr),
+      .wr_data_i(buf_wr_data)
+  );
+
+  // EMISSION
+  flt_tso_emit u_emit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .seg_valid_i      (seg_valid_q),
+      .seg_i            (seg_q),
+      .status_i         (emit_status),
+      .check_grant_o    (check_grant),
+      .cancelled_i      (cancel_q[check_grant]),
+      .pause_conn_o     (pause_conn),
+      .pause_seq_o      (pause_seq),
+      .pause_o          (pause_set),
+      .hdr_rd_en_o      (hdr_rd_en),
+      .hdr_rd_addr_o    (hdr_rd_addr),
+      .hdr_rd_data_i    (hdr_rd_data),
+      .buf_rd_en_o      (buf_rd_en),
+      .buf_rd_addr_o    (buf_rd_addr),
+      .buf_rd_data_i    (buf_rd_data),
+      .drop_o           (drop),
+      .drop_slot_o      (drop_slot),
+      .sent_slot_valid_o(sent_slot_valid),
+      .sent_slot_o      (sent_slot),
+      .err_valid_o      (err_valid_o),
+      .err_ready_i      (err_ready_i),
+      .err_o            (err_o),
+      .out_valid_o      (out_valid_o),
+      .out_ready_i      (out_ready_i),
+      .out_beat_o       (out_beat_o),
+      .sent_o           (sent_o)
+  );
+
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  initial begin
+    assert (CFG.conn_count >= 2 && CFG.conn_count == 2 ** ConnAddrBits && ConnAddrBits <= ConnBits)
+    else $fatal(1, "flt_tso: conn_count must be a power of two up to 2^%0d", ConnBits);
+    assert (CFG.tx_buf_bytes == BufBeats * BeatBytes && CFG.max_reads * BurstBytes <= CFG.tx_buf_bytes)
+    else $fatal(1, "flt_tso: the transmit buffer must be %0d bytes", BufBeats * BeatBytes);
+  end
+
+  grant_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_valid_i && !grant_ready_o |=> grant_valid_i && $stable(
+      grant_i
+  ));
+
+  template_read_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tpl_rd_valid_o && !tpl_rd_ready_i |=> tpl_rd_valid_o && $stable(
+      tpl_rd_conn_o
+  ));
+
+  template_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    intake_q == IN_TEMPLATE |-> tpl_rd_rsp_valid_i);
+
+  retire_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> seg_valid_q[retire_slot_q]);
+
+  done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(drop && sent_slot_valid && drop_slot == sent_slot)
+    && (!drop || seg_valid_q[drop_slot] && !seg_done_q[drop_slot])
+    && (!sent_slot_valid || seg_valid_q[sent_slot] && !seg_done_q[sent_slot]));
+
+  grant_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grants_used_q <= GrantCountBits'(GrantSlots));
+
+  connection_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (grant_valid_i |-> 32'(grant_i.conn.id) < CFG.conn_count)
+    and (ctx_wr_valid_i |-> 32'(ctx_wr_conn_i) < CFG.conn_count));
+
+  idle_in_reset :
+  assert property (@(posedge clk_i)
+    !rst_ni |-> !grant_ready_o && !ctx_wr_ready_o && !tpl_rd_valid_o && !rd_req_valid_o
+                && !out_valid_o && !err_valid_o);
+`endif
+
+endmodule

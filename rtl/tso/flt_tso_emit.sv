@@ -1,0 +1,539 @@
+// Segment headers by incremental update, and frames out of the transmit buffer.
+module flt_tso_emit (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // SEGMENT TABLE AND STATUS
+    input logic                         [flt_tso_pkg::SegSlots-1:0] seg_valid_i,
+    input flt_tso_pkg::tso_seg_t        [flt_tso_pkg::SegSlots-1:0] seg_i,
+    input flt_tso_pkg::tso_seg_status_t [flt_tso_pkg::SegSlots-1:0] status_i,
+
+    // CANCELLED GRANTS
+    output logic [flt_tso_pkg::GrantSlotBits-1:0] check_grant_o,  // grant of the segment being decided
+    input logic cancelled_i,  // that grant is cancelled
+    output flt_pkg::conn_id_t pause_conn_o,
+    output flt_pkg::seq_t pause_seq_o,  // first byte not sent
+    output logic pause_o,  // pause the connection
+
+    // HEADER TABLE READ
+    output logic                                                   hdr_rd_en_o,
+    output logic                  [flt_tso_pkg::GrantSlotBits-1:0] hdr_rd_addr_o,
+    input  flt_tso_pkg::tso_hdr_t                                  hdr_rd_data_i,
+
+    // BUFFER READ
+    output logic                                buf_rd_en_o,
+    output logic [flt_tso_pkg::BufBeatBits-1:0] buf_rd_addr_o,
+    input  logic [       flt_pkg::BeatBits-1:0] buf_rd_data_i,
+
+    // SEGMENTS FINISHED, IN SLOT ORDER FOR EACH OUTPUT
+    output logic                                drop_o,
+    output logic [flt_tso_pkg::SegSlotBits-1:0] drop_slot_o,
+    output logic                                sent_slot_valid_o,
+    output logic [flt_tso_pkg::SegSlotBits-1:0] sent_slot_o,
+
+    // READ ERRORS
+    output logic                    err_valid_o,
+    input  logic                    err_ready_i,
+    output flt_tso_pkg::tso_error_t err_o,
+
+    // FRAMES
+    output logic           out_valid_o,
+    input  logic           out_ready_i,
+    output flt_pkg::beat_t out_beat_o,
+    output logic           sent_o
+);
+
+  import flt_pkg::*;
+  import flt_tso_pkg::*;
+
+  localparam int unsigned HdrBits = HdrBytes * 8;
+  localparam int unsigned OutDepth = 8;
+  localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
+  localparam int unsigned AccBits = 20;  // six 16-bit terms
+
+  typedef logic [SegSlotBits-1:0] slot_t;
+  typedef logic [BufBeatBits-1:0] buf_index_t;
+
+  function automatic logic [15:0] fold_invert(logic [AccBits-1:0] sum);
+    logic [16:0] plain;
+    logic [15:0] plus_one;
+    plain    = {1'b0, sum[15:0]} + 17'(sum[AccBits-1:16]);
+    plus_one = sum[15:0] + 16'(sum[AccBits-1:16]) + 16'd1;
+    return ~(plain[16] ? plus_one : plain[15:0]);
+  endfunction
+
+  // Stores a network-order field at a byte offset of a wire-order header
+  function automatic logic [HdrBits-1:0] put16(logic [HdrBits-1:0] bytes, int unsigned offset,
+                                               logic [15:0] value);
+    bytes[8*offset+:8]     = value[15:8];
+    bytes[8*(offset+1)+:8] = value[7:0];
+    return bytes;
+  endfunction
+
+  // DECISION
+  // One segment at a time is decided and prepared, which takes six cycles
+  // against at least 18 beats of the frame before it.
+  slot_t           prep_slot_q;
+  tso_seg_t        head;
+  tso_seg_status_t head_status;
+  logic            prep_busy;
+  logic            prepared_q;
+  logic            decide;
+  logic            drop;
+  logic            launch;
+  logic            err_push;
+  logic            err_in_ready;
+
+  assign head = seg_i[prep_slot_q];
+  assign head_status = status_i[prep_slot_q];
+  assign check_grant_o = head.grant;
+  assign pause_conn_o = head.conn.id;
+  assign pause_seq_o = head.seq;
+
+  assign decide   = seg_valid_i[prep_slot_q] && head_status.ready && !prep_busy && !prepared_q
+                    && (err_in_ready || !head_status.error || cancelled_i);
+  assign drop = decide && (head_status.error || cancelled_i);
+  assign launch = decide && !drop;
+  assign err_push = drop && head_status.error && !cancelled_i;
+  assign pause_o = err_push;
+
+  assign drop_o = drop;
+  assign drop_slot_o = prep_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) prep_slot_q <= '0;
+    else if (decide) prep_slot_q <= prep_slot_q + slot_t'(1);
+  end
+
+  tso_error_t err_in;
+
+  always_comb begin
+    err_in      = '0;
+    err_in.conn = head.conn;
+    err_in.seq  = head.seq;
+    err_in.resp = head_status.resp;
+  end
+
+  flt_fifo #(
+      .T    (tso_error_t),
+      .DEPTH(2)
+  ) u_errors (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (err_push),
+      .in_ready_o (err_in_ready),
+      .in_data_i  (err_in),
+      .out_valid_o(err_valid_o),
+      .out_ready_i(err_ready_i),
+      .out_data_o (err_o),
+      .count_o    ()
+  );
+
+  assign hdr_rd_en_o   = launch;
+  assign hdr_rd_addr_o = head.grant;
+
+  // P1: LENGTHS, IP ID, PAYLOAD SUM
+  logic            p1_valid_q;
+  tso_seg_t        p1_seg_q;
+  slot_t           p1_slot_q;
+  logic     [15:0] p1_payload_q;
+  logic            p1_swap_q;
+
+  always_ff @(posedge clk_i) begin
+    if (launch) begin
+      p1_seg_q     <= head;
+      p1_slot_q    <= prep_slot_q;
+      p1_payload_q <= head_status.sum;
+      // An odd first lane puts every payload byte in the other half of its word
+      p1_swap_q    <= head.start_lane[0];
+    end
+  end
+
+  logic            p2_valid_q;
+  tso_hdr_t        p2_hdr_q;
+  tso_seg_t        p2_seg_q;
+  slot_t           p2_slot_q;
+  logic     [15:0] p2_tcp_len_q;
+  logic     [15:0] p2_ip_id_q;
+  logic     [15:0] p2_payload_q;
+  logic     [13:0] p2_total_q;
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q) begin
+      p2_hdr_q     <= hdr_rd_data_i;
+      p2_seg_q     <= p1_seg_q;
+      p2_slot_q    <= p1_slot_q;
+      p2_tcp_len_q <= 16'(hdr_rd_data_i.tcp_bytes) + 16'(p1_seg_q.length);
+      p2_ip_id_q   <= hdr_rd_data_i.ip_id + p1_seg_q.index;
+      p2_payload_q <= p1_swap_q ? {p1_payload_q[7:0], p1_payload_q[15:8]} : p1_payload_q;
+      p2_total_q   <= 14'(hdr_rd_data_i.length) + 14'(p1_seg_q.length);
+    end
+  end
+
+  // P2: RFC 1624 UPDATES
+  // The template sum was taken with these fields zero, so each update adds
+  // the new value alone (the complement of zero is negative zero).
+  logic [AccBits-1:0] tcp_terms_sum;
+  logic [AccBits-1:0] tcp_terms_carry;
+
+  always_comb begin
+    logic [AccBits-1:0] terms[6];
+    logic [AccBits-1:0] a;
+    logic [AccBits-1:0] b;
+    logic [AccBits-1:0] c;
+    logic [AccBits-1:0] d;
+    logic [AccBits-1:0] e;
+    logic [AccBits-1:0] f;
+    terms[0] = AccBits'(p2_hdr_q.tcp_sum);
+    terms[1] = AccBits'(p2_seg_q.seq[31:16]);
+    terms[2] = AccBits'(p2_seg_q.seq[15:0]);
+    terms[3] = AccBits'(p2_tcp_len_q);
+    terms[4] = AccBits'(p2_payload_q);
+    terms[5] = p2_seg_q.last ? AccBits'(16'h0008) : '0;  // PSH on top of ACK
+    a = terms[0] ^ terms[1] ^ terms[2];
+    b = ((terms[0] & terms[1]) | (terms[0] & terms[2]) | (terms[1] & terms[2])) << 1;
+    c = terms[3] ^ terms[4] ^ terms[5];
+    d = ((terms[3] & terms[4]) | (terms[3] & terms[5]) | (terms[4] & terms[5])) << 1;
+    e = a ^ b ^ c;
+    f = ((a & b) | (a & c) | (b & c)) << 1;
+    tcp_terms_sum = e ^ f ^ d;
+    tcp_terms_carry = ((e & f) | (e & d) | (f & d)) << 1;
+  end
+
+  logic                   p3_valid_q;
+  tso_hdr_t               p3_hdr_q;
+  tso_seg_t               p3_seg_q;
+  slot_t                  p3_slot_q;
+  logic     [AccBits-1:0] p3_tcp_acc_q;
+  logic     [       17:0] p3_ip_acc_q;
+  logic     [       15:0] p3_ip_len_q;
+  logic     [       15:0] p3_ip_id_q;
+  logic     [       13:0] p3_total_q;
+
+  always_ff @(posedge clk_i) begin
+    if (p2_valid_q) begin
+      p3_hdr_q     <= p2_hdr_q;
+      p3_seg_q     <= p2_seg_q;
+      p3_slot_q    <= p2_slot_q;
+      p3_tcp_acc_q <= tcp_terms_sum + tcp_terms_carry;
+      p3_ip_acc_q  <= 18'(p2_hdr_q.ip_sum) + 18'(p2_ip_id_q);
+      p3_ip_len_q  <= p2_hdr_q.ipv6 ? p2_tcp_len_q : p2_tcp_len_q + 16'd20;
+      p3_ip_id_q   <= p2_ip_id_q;
+      p3_total_q   <= p2_total_q;
+    end
+  end
+
+  // P3: TCP CHECKSUM AND IP LENGTH UPDATE
+  logic                   p4_valid_q;
+  // The last stage needs only part of the header and segment records
+  // verilator lint_off UNUSEDSIGNAL
+  tso_hdr_t               p4_hdr_q;
+  tso_seg_t               p4_seg_q;
+  // verilator lint_on UNUSEDSIGNAL
+  slot_t                  p4_slot_q;
+  logic     [       15:0] p4_tcp_csum_q;
+  logic     [AccBits-1:0] p4_ip_acc_q;
+  logic     [       15:0] p4_ip_len_q;
+  logic     [       15:0] p4_ip_id_q;
+  logic     [       13:0] p4_total_q;
+
+  always_ff @(posedge clk_i) begin
+    if (p3_valid_q) begin
+      p4_hdr_q      <= p3_hdr_q;
+      p4_seg_q      <= p3_seg_q;
+      p4_slot_q     <= p3_slot_q;
+      p4_tcp_csum_q <= fold_invert(p3_tcp_acc_q);
+      p4_ip_acc_q   <= AccBits'(p3_ip_acc_q) + AccBits'(p3_ip_len_q);
+      p4_ip_len_q   <= p3_ip_len_q;
+      p4_ip_id_q    <= p3_ip_id_q;
+      p4_total_q    <= p3_total_q;
+    end
+  end
+
+  // P4: FIELDS INTO THE HEADER
+  logic [HdrBits-1:0] patched;
+
+  always_comb begin
+    int unsigned l3;
+    int unsigned tcp;
+    l3 = 0;
+    tcp = 0;
+    patched = p4_hdr_q.bytes;
+    for (int unsigned tags = 0; tags < 3; tags++) begin
+      l3 = 14 + 4 * tags;
+      if (p4_hdr_q.l3_offset == 5'(l3)) begin
+        if (p4_hdr_q.ipv6) begin
+          tcp = l3 + 40;
+          patched = put16(patched, l3 + 4, p4_ip_len_q);
+        end else begin
+          tcp = l3 + 20;
+          patched = put16(patched, l3 + 2, p4_ip_len_q);
+          patched = put16(patched, l3 + 4, p4_ip_id_q);
+          patched = put16(patched, l3 + 10, fold_invert(p4_ip_acc_q));
+        end
+        patched = put16(patched, tcp + 4, p4_seg_q.seq[31:16]);
+        patched = put16(patched, tcp + 6, p4_seg_q.seq[15:0]);
+        patched[8*(tcp+13)+:8] = p4_seg_q.last ? 8'h18 : 8'h10;
+        patched = put16(patched, tcp + 16, p4_tcp_csum_q);
+      end
+    end
+  end
+
+  // Frame shape: out beat k takes payload from buffer beats k - shift - 1
+  // and k - shift, with the second moved up by lane_shift lanes.
+  typedef struct packed {
+    logic [HdrBits-1:0]     bytes;
+    logic [6:0]             hdr_length;
+    logic [8:0]             beats_m1;      // frame beats minus one
+    logic [5:0]             last_bytes;
+    logic [1:0]             shift;         // whole beats of header ahead of the payload
+    logic [4:0]             lane_shift;
+    buf_index_t             buf_start;
+    logic [SegBeatBits-1:0] buf_beats_m1;
+    port_t                  port;
+    slot_t                  slot;
+  } frame_t;
+
+  frame_t prepared_d;
+  frame_t prepared_q_data;
+  logic [6:0] delta;
+
+  assign delta = p4_hdr_q.length - 7'(p4_seg_q.start_lane);
+
+  always_comb begin
+    prepared_d              = '0;
+    prepared_d.bytes        = patched;
+    prepared_d.hdr_length   = p4_hdr_q.length;
+    prepared_d.beats_m1     = 9'((p4_total_q - 14'd1) >> 5);
+    prepared_d.last_bytes   = p4_total_q[4:0] == 5'd0 ? 6'd32 : 6'(p4_total_q[4:0]);
+    prepared_d.shift        = delta[6:5];
+    prepared_d.lane_shift   = delta[4:0];
+    prepared_d.buf_start    = p4_seg_q.buf_start;
+    prepared_d.buf_beats_m1 = p4_seg_q.beats_m1;
+    prepared_d.port         = p4_hdr_q.port;
+    prepared_d.slot         = p4_slot_q;
+  end
+
+  // PREPARATION VALIDS
+  logic release_prepared;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      p4_valid_q <= 1'b0;
+      prepared_q <= 1'b0;
+    end else begin
+      p1_valid_q <= launch;
+      p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q;
+      p4_valid_q <= p3_valid_q;
+      if (p4_valid_q) prepared_q <= 1'b1;
+      else if (release_prepared) prepared_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p4_valid_q) prepared_q_data <= prepared_d;
+  end
+
+  assign prep_busy = p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q;
+
+  // STREAM
+  logic                           active_q;
+  logic                           started_q;  // this prepared frame is being streamed
+  logic        [             8:0] beat_q;  // out beat
+  logic signed [            10:0] source_q;  // buffer beat of the segment, may be negative
+  logic        [             8:0] frame_beats_m1_q;
+  logic        [             5:0] last_bytes_q;
+  logic        [             4:0] lane_shift_q;
+  buf_index_t                     buf_start_q;
+  logic        [ SegBeatBits-1:0] buf_beats_m1_q;
+  port_t                          port_q;
+  slot_t                          slot_q;
+  logic        [OutCountBits-1:0] out_count;
+  logic                           s1_valid_q;
+  logic                           credit;
+  logic                           issue;
+  logic                           issue_last;
+  logic                           read_now;
+  logic                           start;
+
+  assign credit           = 32'(out_count) + 32'(s1_valid_q) < OutDepth;
+  assign start            = !active_q && prepared_q && !started_q;
+  assign issue            = active_q && credit;
+  assign issue_last       = issue && beat_q == frame_beats_m1_q;
+  assign read_now         = issue && source_q >= 0 && source_q <= $signed({2'b0, buf_beats_m1_q});
+
+  // The header stays in the prepared register until its last beat has been issued.
+  assign release_prepared = started_q && (issue && (beat_q == 9'd2 || issue_last) || !active_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q  <= 1'b0;
+      started_q <= 1'b0;
+      beat_q    <= '0;
+    end else begin
+      if (start) begin
+        active_q  <= 1'b1;
+        started_q <= 1'b1;
+        beat_q    <= '0;
+      end else if (issue) begin
+        beat_q <= beat_q + 9'd1;
+        if (issue_last) active_q <= 1'b0;
+      end
+      if (release_prepared) started_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      source_q         <= -11'(prepared_q_data.shift);
+      frame_beats_m1_q <= prepared_q_data.beats_m1;
+      last_bytes_q     <= prepared_q_data.last_bytes;
+      lane_shift_q     <= prepared_q_data.lane_shift;
+      buf_start_q      <= prepared_q_data.buf_start;
+      buf_beats_m1_q   <= prepared_q_data.buf_beats_m1;
+      port_q           <= prepared_q_data.port;
+      slot_q           <= prepared_q_data.slot;
+    end else if (issue) begin
+      source_q <= source_q + 11'sd1;
+    end
+  end
+
+  assign buf_rd_en_o       = read_now;
+  assign buf_rd_addr_o     = buf_start_q + buf_index_t'(source_q);
+
+  assign sent_slot_valid_o = issue_last;
+  assign sent_slot_o       = slot_q;
+
+  // Header lanes of the beat, taken while the prepared register still holds them
+  logic [ BeatBits-1:0] header_beat;
+  logic [BeatBytes-1:0] header_lanes;
+
+  always_comb begin
+    logic [9:0] header_left;
+    header_beat  = '0;
+    header_lanes = '0;
+    header_left  = 10'(prepared_q_data.hdr_length) - {beat_q[4:0], 5'd0};
+    if (beat_q < 9'd3) begin
+      header_beat = prepared_q_data.bytes[BeatBits*beat_q[1:0]+:BeatBits];
+      if (!header_left[9]) begin
+        header_lanes = header_left >= 10'd32 ? '1 : ~({BeatBytes{1'b1}} << header_left[4:0]);
+      end
+    end
+  end
+
+  // S1: ALIGN AND MERGE
+  logic                  s1_read_q;
+  logic                  s1_first_q;
+  logic                  s1_last_q;
+  logic  [          5:0] s1_bytes_q;
+  logic  [          4:0] s1_shift_q;
+  logic  [ BeatBits-1:0] s1_header_q;
+  logic  [BeatBytes-1:0] s1_header_lanes_q;
+  port_t                 s1_port_q;
+  logic  [ BeatBits-1:0] previous_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_valid_q <= 1'b0;
+    else s1_valid_q <= issue;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      s1_read_q         <= read_now;
+      s1_first_q        <= beat_q == '0;
+      s1_last_q         <= issue_last;
+      s1_bytes_q        <= issue_last ? last_bytes_q : 6'(BeatBytes);
+      s1_shift_q        <= lane_shift_q;
+      s1_header_q       <= header_beat;
+      s1_header_lanes_q <= header_lanes;
+      s1_port_q         <= port_q;
+    end
+    if (s1_valid_q && s1_read_q) previous_q <= buf_rd_data_i;
+  end
+
+  logic  [BeatBits-1:0] current;
+  logic  [BeatBits-1:0] aligned;
+  beat_t                out_in;
+
+  assign current = s1_read_q ? buf_rd_data_i : '0;
+
+  always_comb begin
+    aligned = BeatBits'({current, previous_q} >> (8 * (6'd32 - 6'(s1_shift_q))));
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      if (s1_header_lanes_q[i]) aligned[8*i+:8] = s1_header_q[8*i+:8];
+    end
+    out_in       = '0;
+    out_in.data  = aligned;
+    out_in.bytes = s1_bytes_q;
+    out_in.first = s1_first_q;
+    out_in.last  = s1_last_q;
+    out_in.port  = s1_port_q;
+  end
+
+  // OUTPUT QUEUE
+  // Reads are issued only with room for their beat, so a frame that has
+  // started never waits for the buffer and leaves without a gap.
+  logic out_in_ready;
+
+  flt_fifo #(
+      .T    (beat_t),
+      .DEPTH(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s1_valid_q),
+      .in_ready_o (out_in_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_beat_o),
+      .count_o    (out_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sent_o <= 1'b0;
+    else sent_o <= out_valid_o && out_ready_i && out_beat_o.first;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic in_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_frame_q <= 1'b0;
+    else if (out_valid_o && out_ready_i) in_frame_q <= !out_beat_o.last;
+  end
+
+  output_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_beat_o
+  ));
+
+  output_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && out_ready_i && !out_beat_o.last |=> out_valid_o);
+
+  output_framing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> out_beat_o.first == !in_frame_q
+                    && (out_beat_o.last || out_beat_o.bytes == 6'(BeatBytes)));
+
+  out_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> out_in_ready);
+
+  error_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_push |-> err_in_ready);
+
+  prepared_not_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p4_valid_q |-> !prepared_q);
+
+  idle_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !out_valid_o && !err_valid_o && !drop_o);
+`endif
+
+endmodule

@@ -1,0 +1,303 @@
+// Cuts a grant into segments and reads its bytes from the send ring.
+module flt_tso_issue #(
+    parameter type rd_req_t = flt_pkg::axi_rd_req_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // GRANT WITH ITS CONTEXT
+    input  logic                                                     in_valid_i,
+    output logic                                                     in_ready_o,
+    input  flt_tso_pkg::tso_grant_t                                  in_grant_i,
+    // The generation was checked before the grant got here
+    // verilator lint_off UNUSEDSIGNAL
+    input  flt_tso_pkg::tso_ctx_t                                    in_ctx_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                    [flt_tso_pkg::GrantSlotBits-1:0] in_slot_i,
+
+    // SEGMENT TABLE WRITES
+    output logic                                                 seg_valid_o,
+    output logic                  [flt_tso_pkg::SegSlotBits-1:0] seg_slot_o,
+    output flt_tso_pkg::tso_seg_t                                seg_o,
+
+    // RETIREMENT
+    input logic                                retire_i,       // one segment slot freed
+    input logic [flt_tso_pkg::BufBeatBits-1:0] retire_beats_i, // buffer beats freed with it
+
+    // READ REQUESTS
+    output logic    rd_req_valid_o,
+    input  logic    rd_req_ready_i,
+    output rd_req_t rd_req_o
+);
+
+  import flt_pkg::*;
+  import flt_tso_pkg::*;
+
+  localparam int unsigned OffsetBits = GrantLenBits + 1;  // grant bytes plus the first lane
+  localparam int unsigned UsedBits = BufBeatBits + 1;
+  localparam int unsigned SlotCountBits = SegSlotBits + 1;
+  localparam int unsigned BurstBeats = BurstBytes / BeatBytes;
+
+  typedef logic [OffsetBits-1:0] offset_t;
+  typedef logic [OffsetBits-6:0] beat_index_t;
+  typedef logic [SegSlotBits-1:0] slot_t;
+  typedef logic [BufBeatBits-1:0] buf_index_t;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_PREP,
+    ST_SIZE,
+    ST_END,
+    ST_CHECK,
+    ST_SEG_SIZE,
+    ST_SEG_WRITE,
+    ST_ISSUE
+  } state_e;
+
+  state_e state_q;
+
+  // GRANT REGISTERS
+  // The header fields of the grant are not needed for reading
+  // verilator lint_off UNUSEDSIGNAL
+  tso_grant_t grant_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [AxiAddrBits-1:0] base_q;
+  logic [31:0] ring_mask_q;
+  logic [15:0] mss_q;
+  logic [GrantSlotBits-1:0] grant_slot_q;
+  logic [31:0] ring_offset_q;  // ring offset of the current burst, beat aligned
+  offset_t next_q;  // aligned grant offset of the next burst
+  offset_t end_q;  // aligned grant offset after the last byte
+  beat_index_t total_beats_q;
+  buf_index_t grant_base_q;  // buffer beat of aligned offset 0
+
+  // SEGMENT CUTTING
+  logic [GrantLenBits-1:0] remaining_q;  // bytes not yet in a segment
+  logic signed [GrantLenBits+1:0] surplus_q;  // remaining minus MSS
+  offset_t seg_start_q;
+  offset_t seg_covered_q;  // aligned offset after the last allocated segment
+  logic seg_done_q;  // the grant's last segment is allocated
+  logic [15:0] seg_index_q;
+  seq_t seg_seq_q;
+  logic [SegLenBits-1:0] seg_length_q;
+  logic seg_last_q;
+  offset_t seg_end_q;  // aligned offset of the segment's last byte
+  slot_t alloc_slot_q;
+  logic [SlotCountBits-1:0] slots_used_q;
+
+  // BURSTS
+  // A burst ends at the next 512-byte boundary of the ring, which also
+  // covers 4 KiB pages and the ring end, or with the grant. It is sized over
+  // three cycles, one add or compare each.
+  logic [4:0] burst_beats_q;  // 1 to 16
+  logic burst_last_q;  // the grant's last burst
+  offset_t burst_end_q;  // aligned offset after its last byte in the grant
+  beat_index_t beats_left_q;
+  logic [UsedBits-1:0] room_limit_q;  // most beats in use that leave room for the burst
+  logic [UsedBits-1:0] buf_used_q;
+  logic [4:0] beats_to_boundary;
+
+  assign beats_to_boundary = 5'(BurstBeats) - {1'b0, ring_offset_q[8:5]};
+
+  // CHECKS
+  logic covered;
+  logic has_room;
+  logic slot_free;
+
+  assign covered   = seg_covered_q >= burst_end_q;
+  assign has_room  = buf_used_q <= room_limit_q;
+  assign slot_free = slots_used_q < SlotCountBits'(SegSlots);
+
+  // Tag segment: the one that holds the burst's last byte. Segments are
+  // allocated only until the burst is covered, so it is the newest one.
+  slot_t tag_slot;
+
+  assign tag_slot = alloc_slot_q - slot_t'(1);
+
+  logic issue_fire;
+  logic seg_fire;
+
+  assign in_ready_o = state_q == ST_IDLE;
+  assign issue_fire = rd_req_valid_o && rd_req_ready_i;
+  assign seg_fire   = state_q == ST_SEG_WRITE;
+
+  // CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= ST_IDLE;
+      rd_req_valid_o <= 1'b0;
+      alloc_slot_q   <= '0;
+      slots_used_q   <= '0;
+      buf_used_q     <= '0;
+      grant_base_q   <= '0;
+    end else begin
+      unique case (state_q)
+        ST_IDLE:      if (in_valid_i) state_q <= ST_SETUP;
+        ST_SETUP:     state_q <= ST_PREP;
+        ST_PREP:      state_q <= ST_SIZE;
+        ST_SIZE:      state_q <= ST_END;
+        ST_END:       state_q <= ST_CHECK;
+        ST_CHECK: begin
+          if (!covered && !seg_done_q) begin
+            if (slot_free) state_q <= ST_SEG_SIZE;
+          end else if (has_room) begin
+            state_q        <= ST_ISSUE;
+            rd_req_valid_o <= 1'b1;
+          end
+        end
+        ST_SEG_SIZE:  state_q <= ST_SEG_WRITE;
+        ST_SEG_WRITE: state_q <= ST_CHECK;
+        ST_ISSUE: begin
+          if (issue_fire) begin
+            rd_req_valid_o <= 1'b0;
+            state_q <= burst_last_q ? ST_IDLE : ST_PREP;
+            if (burst_last_q) grant_base_q <= grant_base_q + buf_index_t'(total_beats_q);
+          end
+        end
+        default:      state_q <= ST_IDLE;
+      endcase
+
+      if (seg_fire) alloc_slot_q <= alloc_slot_q + slot_t'(1);
+      slots_used_q <= slots_used_q + SlotCountBits'(seg_fire) - SlotCountBits'(retire_i);
+      buf_used_q <= buf_used_q + (issue_fire ? UsedBits'(burst_beats_q) : '0)
+                    - (retire_i ? UsedBits'(retire_beats_i) : '0);
+    end
+  end
+
+  // DATAPATH
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      ST_IDLE: begin
+        grant_q       <= in_grant_i;
+        base_q        <= in_ctx_i.ring_base;
+        ring_mask_q   <= (32'd1 << in_ctx_i.ring_log2) - 32'd1;
+        mss_q         <= in_ctx_i.mss;
+        grant_slot_q  <= in_slot_i;
+        // Ring offset of the first byte, before the mask
+        ring_offset_q <= in_grant_i.seq + ~in_ctx_i.iss;
+      end
+      ST_SETUP: begin
+        ring_offset_q <= ring_offset_q & ring_mask_q & ~32'd31;
+        next_q <= '0;
+        end_q <= offset_t'(grant_q.length) + offset_t'(ring_offset_q[4:0]);
+        remaining_q <= grant_q.length;
+        surplus_q <= (GrantLenBits + 2)'(grant_q.length) - (GrantLenBits + 2)'(mss_q);
+        seg_start_q <= offset_t'(ring_offset_q[4:0]);
+        seg_covered_q <= offset_t'(ring_offset_q[4:0]);
+        seg_done_q <= 1'b0;
+        seg_index_q <= '0;
+        seg_seq_q <= grant_q.seq;
+        total_beats_q <= beat_index_t'((offset_t'(grant_q.length) + offset_t'(ring_offset_q[4:0])
+                                        + offset_t'(31)) >> 5);
+      end
+      ST_PREP: begin
+        beats_left_q <= total_beats_q - beat_index_t'(next_q >> 5);
+      end
+      ST_SIZE: begin
+        burst_last_q <= beats_left_q <= beat_index_t'(beats_to_boundary);
+        burst_beats_q <= beats_left_q <= beat_index_t'(beats_to_boundary)
+                         ? 5'(beats_left_q) : beats_to_boundary;
+      end
+      ST_END: begin
+        burst_end_q  <= burst_last_q ? end_q : next_q + offset_t'({burst_beats_q, 5'd0});
+        room_limit_q <= UsedBits'(BufBeats) - UsedBits'(burst_beats_q);
+      end
+      ST_SEG_SIZE: begin
+        seg_last_q <= surplus_q <= 0;
+        seg_length_q <= surplus_q > 0 ? SegLenBits'(mss_q) : SegLenBits'(remaining_q);
+        seg_end_q    <= seg_start_q + (surplus_q > 0 ? offset_t'(mss_q) : offset_t'(remaining_q))
+                        - offset_t'(1);
+      end
+      ST_SEG_WRITE: begin
+        remaining_q   <= GrantLenBits'(surplus_q);
+        surplus_q     <= surplus_q - (GrantLenBits + 2)'(mss_q);
+        seg_start_q   <= seg_end_q + offset_t'(1);
+        seg_covered_q <= seg_end_q + offset_t'(1);
+        seg_done_q    <= seg_last_q;
+        seg_index_q   <= seg_index_q + 16'd1;
+        seg_seq_q     <= seg_seq_q + 32'(seg_length_q);
+      end
+      ST_ISSUE: begin
+        if (issue_fire) begin
+          next_q        <= next_q + offset_t'({burst_beats_q, 5'd0});
+          ring_offset_q <= (ring_offset_q + {22'd0, burst_beats_q, 5'd0}) & ring_mask_q;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // SEGMENT OUTPUT
+  always_comb begin
+    seg_o = '0;
+    seg_o.conn = grant_q.conn;
+    seg_o.grant = grant_slot_q;
+    seg_o.seq = seg_seq_q;
+    seg_o.length = seg_length_q;
+    seg_o.index = seg_index_q;
+    seg_o.first = seg_index_q == '0;
+    seg_o.last = seg_last_q;
+    seg_o.buf_start = grant_base_q + buf_index_t'(seg_start_q >> 5);
+    seg_o.start_lane = seg_start_q[4:0];
+    seg_o.beats_m1 = SegBeatBits'((seg_end_q >> 5) - (seg_start_q >> 5));
+    seg_o.end_lane = seg_end_q[4:0];
+    seg_o.buf_free   = grant_base_q + buf_index_t'(seg_end_q >> 5)
+                       + buf_index_t'(seg_last_q || seg_end_q[4:0] == 5'd31);
+  end
+
+  assign seg_valid_o = seg_fire;
+  assign seg_slot_o  = alloc_slot_q;
+
+  // READ REQUEST
+  tso_tag_t tag;
+
+  always_comb begin
+    tag           = '0;
+    tag.slot      = tag_slot;
+    tag.beat      = grant_base_q + buf_index_t'(next_q >> 5);
+    rd_req_o      = '0;
+    rd_req_o.addr = base_q | AxiAddrBits'(ring_offset_q);
+    rd_req_o.len  = 4'(burst_beats_q - 5'd1);
+    rd_req_o.tag  = tag;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  request_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ));
+
+  burst_in_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_req_valid_o |-> {1'b0, rd_req_o.addr[8:5]} + {1'b0, rd_req_o.len} < 5'd16
+                       && rd_req_o.addr[4:0] == 5'd0);
+
+  buffer_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_used_q <= UsedBits'(BufBeats));
+
+  slot_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slots_used_q <= SlotCountBits'(SegSlots));
+
+  no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_i |-> slots_used_q != '0 && buf_used_q >= UsedBits'(retire_beats_i));
+
+  grant_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && in_ready_o |-> in_grant_i.length != '0
+                                 && in_ctx_i.mss >= 16'(MinMss) && in_ctx_i.mss <= 16'(MaxMss)
+                                 && in_ctx_i.ring_log2 >= 5'd12 && in_ctx_i.ring_log2 <= 5'd30);
+
+  initial begin
+    assert ($bits(rd_req_o.tag) >= $bits(tso_tag_t))
+    else $fatal(1, "flt_tso_issue: the read tag must hold %0d bits", $bits(tso_tag_t));
+  end
+
+  idle_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !rd_req_valid_o && !seg_valid_o);
+`endif
+
+endmodule

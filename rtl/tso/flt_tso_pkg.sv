@@ -1,0 +1,102 @@
+// Types of the transmit segmentation unit.
+package flt_tso_pkg;
+
+  import flt_pkg::*;
+
+  // SIZES
+  localparam int unsigned SegSlots = 16;  // segments between read issue and emission
+  localparam int unsigned SegSlotBits = $clog2(SegSlots);
+  localparam int unsigned GrantSlots = 8;  // grants with a header in the table
+  localparam int unsigned GrantSlotBits = $clog2(GrantSlots);
+  localparam int unsigned BufBeatBits = 10;  // 32 KiB of 32-byte beats
+  localparam int unsigned BufBeats = 1 << BufBeatBits;
+  localparam int unsigned HdrBytes = 96;  // two tags, IPv6 and timestamps take 94
+  localparam int unsigned GrantLenBits = 17;  // up to 65,536 bytes
+  localparam int unsigned SegLenBits = 14;
+  localparam int unsigned SegBeatBits = 9;  // beats of one segment minus one
+  localparam int unsigned MinMss = 512;
+  localparam int unsigned MaxMss = 8920;  // 9,014-byte frame with a 94-byte header
+  localparam int unsigned BurstBytes = 512;
+
+  // PORTS
+  // Grant of one range of new data. The per-segment header fields are
+  // derived from it, and every segment of the grant carries its ACK number,
+  // window and timestamps.
+  typedef struct packed {
+    conn_ref_t               conn;
+    seq_t                    seq;     // first byte to send
+    logic [GrantLenBits-1:0] length;  // bytes, 1 to 65,536
+    seq_t                    ack;
+    logic [15:0]             window;  // scaled
+    logic [31:0]             ts_val;
+    logic [31:0]             ts_ecr;
+    logic [15:0]             ip_id;   // IPv4 ID of the first segment, then one more per segment
+  } tso_grant_t;
+
+  // Send context of one connection, written at install. The ring base is
+  // aligned to the ring size.
+  typedef struct packed {
+    gen_t                   gen;
+    logic [AxiAddrBits-1:0] ring_base;
+    logic [4:0]             ring_log2;  // 12 to 30
+    seq_t                   iss;
+    logic [15:0]            mss;        // 512 to 8,920
+  } tso_ctx_t;
+
+  // Read error report: the connection stopped at seq
+  typedef struct packed {
+    conn_ref_t conn;
+    seq_t      seq;   // first byte not sent
+    axi_resp_e resp;
+  } tso_error_t;
+
+  // READ TAG
+  typedef struct packed {
+    logic [AxiTagBits-SegSlotBits-BufBeatBits-1:0] spare;
+    logic [SegSlotBits-1:0]                        slot;   // segment of the burst's last byte
+    logic [BufBeatBits-1:0]                        beat;   // buffer beat of the burst's first beat
+  } tso_tag_t;
+
+  // SEGMENT TABLE
+  // Positions are buffer beats and byte lanes. A beat can hold the end of
+  // one segment and the start of the next.
+  typedef struct packed {
+    conn_ref_t                conn;
+    logic [GrantSlotBits-1:0] grant;
+    seq_t                     seq;
+    logic [SegLenBits-1:0]    length;
+    logic [15:0]              index;       // segment number within the grant
+    logic                     first;       // first of the grant
+    logic                     last;        // last of the grant, sent with PSH
+    logic [BufBeatBits-1:0]   buf_start;
+    logic [4:0]               start_lane;
+    logic [SegBeatBits-1:0]   beats_m1;
+    logic [4:0]               end_lane;
+    logic [BufBeatBits-1:0]   buf_free;    // first beat still needed after this segment
+  } tso_seg_t;
+
+  // Arrival state of one segment
+  typedef struct packed {
+    logic        ready;  // every beat landed and the payload sum folded
+    logic        error;
+    axi_resp_e   resp;
+    logic [15:0] sum;    // payload sum by buffer lane, not yet swapped
+  } tso_seg_status_t;
+
+  // HEADER TABLE
+  // The header of one grant in wire order (byte 0 in bits [7:0]) with IP
+  // length, IP ID, sequence number, PSH and both checksums zero. The sums
+  // are folded and not inverted.
+  typedef struct packed {
+    logic [HdrBytes*8-1:0] bytes;
+    logic [6:0]            length;     // 54 to 94
+    logic [4:0]            l3_offset;  // 14, 18 or 22
+    logic                  ipv6;
+    logic [5:0]            tcp_bytes;  // 20, or 32 with timestamps
+    logic [15:0]           ip_sum;
+    logic [15:0]           tcp_sum;    // pseudo-header without the TCP length, and the TCP header
+    logic [15:0]           ip_id;
+    port_t                 port;
+  } tso_hdr_t;
+
+endpackage

@@ -298,7 +298,8 @@ All registers are 32 bits. Reserved bits read as zero and must be written as zer
      - ``FRAG_TIMEOUT``
      - RW
      - 30000
-     - [15:0] reassembly timeout in ticks
+     - [15:0] reassembly timeout in ticks, counted from a datagram's first fragment; the datagram is freed
+       within 76 cycles after its age reaches it, and 0 frees every datagram
    * - 0x028
      - ``IRQ_MOD_COUNT``
      - RW
@@ -509,9 +510,10 @@ Reads of the doorbell windows return zero. Counters are 32 bits, wrap, and are n
    * - 0x144
      - ``DOUBLE_FREE``: frees refused by the owner check
    * - 0x148
-     - ``FRAG_DROP``: datagrams dropped (overlap, ninth hole, no context)
+     - ``FRAG_DROP``: datagrams dropped (overlap, ninth hole, length conflict, malformed fragment), and
+       fragments refused without a datagram (no free context, malformed)
    * - 0x14C
-     - ``FRAG_TIMEOUT``: datagrams timed out
+     - ``FRAG_TIMEOUT``: datagrams freed by the reassembly timeout
    * - 0x150
      - ``OOO_DROP``: segments that needed a fifth island or were refused admission
    * - 0x154

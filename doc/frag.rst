@@ -1,0 +1,551 @@
+IPv4 reassembly (flt_frag)
+==========================
+
+``flt_frag`` puts IPv4 fragments back together into datagrams without copying
+them. Every fragment stays in the buffer the ingress writer gave it, and the
+unit links the buffers of one datagram into a chain in offset order through
+the buffer descriptors. A complete datagram leaves as one descriptor that
+names the chain, with the one's-complement sum of its L4 bytes. The unit is
+built and tested on its own and is not yet connected in ``flt_toe``.
+
+A datagram is identified by its source and destination addresses, protocol
+and IP ID. The unit holds ``CFG.frag_contexts`` datagrams at once (64), each
+in a context found by one parallel compare of the fragment's key against the
+key CAM. The context remembers what has arrived in one of three ways, chosen
+by the first fragment as in the reverse-order reassembly fast path
+(Network Algorithmics, chapter 9, section 9.4.1):
+
+- a fragment at offset zero selects the in-order path, which keeps the end of
+  the data received so far and appends a fragment that starts there;
+- a last fragment (MF clear) selects the reverse path, which keeps the start
+  of the data received so far and prepends a fragment that ends there;
+- any other first fragment, and any fragment that breaks its path's
+  expectation, puts the context on its hole list of ``CFG.frag_holes``
+  entries (8).
+
+Each path takes constant time. A hole-list fragment is compared with all
+entries at once, and nothing loops over contexts or holes.
+
+The unit is built from these files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - content
+   * - ``flt_frag.sv``
+     - key CAM, context flops, ageing sweep, four-stage pipeline, record RAM
+   * - ``flt_frag_update.sv``
+     - the decision for one fragment or expiry, as combinational logic
+   * - ``flt_frag_queue.sv``
+     - descriptor requests, walks and datagrams in decision order, checksum fold
+   * - ``flt_frag_pkg.sv``
+     - request, datagram, result and record types
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``. The request, datagram, result,
+descriptor and walk types are type parameters (``req_t``, ``dgram_t``,
+``result_t``, ``desc_req_t``, ``walk_req_t``) whose defaults are
+``flt_frag_pkg::frag_req_t``, ``frag_dgram_t``, ``frag_result_t`` and the
+``flt_pkg`` buffer manager types.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock, active-low asynchronous reset
+   * - ``tick_i``
+     - in
+     - 1
+     - timer tick, one pulse per ``TICK_CYCLES``
+   * - ``timeout_i``
+     - in
+     - 16
+     - ``FRAG_TIMEOUT`` in ticks
+   * - ``in_valid_i``, ``in_ready_o``, ``in_i``
+     - in, out, in
+     - ``frag_req_t``
+     - one fragment per transfer
+   * - ``out_valid_o``, ``out_ready_i``, ``out_o``
+     - out, in, out
+     - ``frag_dgram_t``
+     - one complete datagram per transfer
+   * - ``result_valid_o``, ``result_o``
+     - out
+     - ``frag_result_t``
+     - one outcome per fragment and per expiry, no ready
+   * - ``desc_req_valid_o``, ``desc_req_ready_i``, ``desc_req_o``
+     - out, in, out
+     - ``buf_desc_req_t``
+     - descriptor writes and compare-and-frees, responses unused
+   * - ``walk_valid_o``, ``walk_ready_i``, ``walk_o``
+     - out, in, out
+     - ``buf_walk_req_t``
+     - chain releases for the release walker
+   * - ``drop_o``
+     - out
+     - 1
+     - pulse per ``FRAG_DROP`` event
+   * - ``timeout_o``
+     - out
+     - 1
+     - pulse per ``FRAG_TIMEOUT`` event
+   * - ``busy_o``
+     - out
+     - 7
+     - contexts in use, one cycle behind
+
+The request carries what the unit needs from the header descriptor, the
+verdict and the writer's result:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - field
+     - content
+   * - ``key``
+     - source and destination address, protocol, IP ID
+   * - ``head``
+     - port, VLAN count, outer VLAN ID, ``l3_offset`` and ``l4_offset``
+   * - ``more_frags``, ``frag_offset``
+     - MF bit and fragment offset in 8-byte units
+   * - ``payload_len``
+     - IP length minus the IP header, the fragment's L4 bytes
+   * - ``l4_sum``
+     - the verdict's folded sum of those bytes
+   * - ``buffer``
+     - the frame's buffer, whose descriptor still has owner ``OWN_INFLIGHT``
+
+The datagram gives the chain and what dispatch needs to treat it as a frame:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - field
+     - content
+   * - ``key``
+     - as in the requests
+   * - ``head``
+     - ``head`` of the fragment at offset zero, whose buffer also holds the
+       L2 and IP headers and, from ``l4_offset``, the L4 header
+   * - ``owner``
+     - ``OWN_FRAG`` with the context number and generation, the owner of
+       every buffer in the chain
+   * - ``first``, ``last``, ``buffers``
+     - chain ends and length
+   * - ``length``
+     - L4 bytes of the datagram
+   * - ``l4_sum``
+     - folded one's-complement sum of the L4 bytes
+   * - ``l4_csum_ok``
+     - the sum with the pseudo-header is 0xFFFF (TCP and UDP), 1 for other
+       protocols
+
+In the chain, each descriptor has ``offset`` set to the fragment's
+``l4_offset`` and ``length`` to its ``payload_len``, so the chain read in
+order gives the L4 bytes of the datagram exactly.
+
+Normal operation
+----------------
+
+A fragment covers bytes ``[start, end)`` of the L4 data, where ``start`` is
+eight times ``frag_offset`` and ``end`` is ``start + payload_len``. Fragment
+offsets are multiples of eight, so every fragment's sum starts on an even
+byte and the datagram's sum is the one's-complement sum of the fragments'
+sums, with no byte swap. The context keeps the sum unfolded in 32 bits and
+folds it once, when the datagram leaves.
+
+A fragment whose key matches no context takes the lowest-numbered free
+context, whose generation then advances. Its buffer descriptor is rewritten
+with owner ``OWN_FRAG`` and the context, and it becomes the whole chain. The
+first fragment's position picks the path as described above. A single
+fragment at offset zero with MF clear completes at once.
+
+On the in-order path a fragment that starts at the end of the data is
+appended to the chain, and the datagram is complete when the appended
+fragment has MF clear. On the reverse path the total length is known from
+the first fragment, a fragment that ends at the start of the data is
+prepended, and the datagram is complete when the prepended fragment starts at
+zero. The record keeps the chain's first and last buffers, so both take one
+descriptor write for the new buffer and one for its neighbour.
+
+A fragment that leaves a gap moves the context to its hole list. A hole is a
+range not yet received with the buffers on either side of it. The buffers
+stay in one chain across the holes, so a fragment that fills part of a hole
+is linked between the hole's two neighbours, and the hole shrinks, splits in
+two or disappears. The list starts from the path's state: the in-order path
+gives ``[received end, start)`` and, while the total is unknown, the open
+hole behind the fragment, and the reverse path gives ``[0, start)`` and
+``[end, received start)``. The datagram is complete when the total is known
+and no hole is left.
+
+Outcomes
+--------
+
+Each fragment gets exactly one outcome, in acceptance order. The rules below
+are applied in this order and decide it. "Data" means the bytes the
+datagram's accepted fragments cover, and the total is the end of the
+fragment with MF clear, once one has been accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - rule
+     - outcome
+     - effect
+   * - ``payload_len`` is zero, ``end`` is above 65,535, or MF is set and
+       ``payload_len`` is not a multiple of 8
+     - ``FRAG_MALFORMED``
+     - fragment freed, and the datagram freed if it has a context
+   * - no context holds the key and none is free
+     - ``FRAG_NO_CONTEXT``
+     - fragment freed
+   * - no context holds the key
+     - ``FRAG_ACCEPTED``
+     - new context, as above
+   * - MF clear and the total known and ``end`` differs from it, MF clear and
+       the total unknown and ``start`` below the end of the data, or MF set
+       and ``end`` above the total
+     - ``FRAG_DROPPED``
+     - fragment and datagram freed
+   * - every byte already in the data
+     - ``FRAG_DUPLICATE``
+     - fragment freed, context unchanged
+   * - some bytes already in the data
+     - ``FRAG_DROPPED``
+     - fragment and datagram freed
+   * - accepting it would leave more than ``CFG.frag_holes`` holes
+     - ``FRAG_DROPPED``
+     - fragment and datagram freed
+   * - the total is then known and no byte below it is missing
+     - ``FRAG_COMPLETE``
+     - fragment linked, datagram sent, context freed
+   * - otherwise
+     - ``FRAG_ACCEPTED``
+     - fragment linked
+
+Holes are counted as the gaps in ``[0, total)``, and while the total is
+unknown the open range behind the data counts as one more. The fast paths
+never hold more than one hole, so only the hole list can overflow. A
+fragment that arrives after its datagram has been dropped, completed or timed
+out finds no context and starts a new one, which times out unless the
+datagram is sent again.
+
+Fragments and expiries take effect in the order the unit accepts them, and
+each sees the table as every earlier one left it, even two cycles apart. A
+fragment accepted before the expiry of its datagram is decided by the rules
+above and is then freed with the datagram, and one accepted after the expiry
+starts a new datagram.
+
+Freeing a fragment is a compare-and-free of its buffer against
+``OWN_INFLIGHT``. Freeing a datagram is one walk from its first buffer with
+the datagram's owner, which the release walker follows through the chain.
+
+Timeout
+-------
+
+The unit counts ticks and stamps each context with the tick count in the cycle
+its first fragment is decided, three cycles after it is accepted. A sweep
+reads one context per cycle, so it visits every context once per
+``CFG.frag_contexts`` cycles, and marks a context expired when its age in
+ticks is at least ``timeout_i``. An expired context takes the next operation
+slot ahead of any waiting fragment, frees its chain with one walk, and reports
+``FRAG_EXPIRED``. A context expires within ``CFG.frag_contexts`` plus 12
+cycles after its age reaches the timeout, while the queue below has room. A
+``timeout_i`` of zero expires every context at the sweep's next visit. A
+context that is freed and reused while the sweep reads it is reused in the
+cycle of the mark at the earliest, and the allocation clears the mark, so a
+new datagram never inherits an old age.
+
+Counters
+--------
+
+``drop_o`` pulses once for every ``FRAG_DROPPED``, ``FRAG_MALFORMED`` and
+``FRAG_NO_CONTEXT`` outcome, and ``timeout_o`` once for every
+``FRAG_EXPIRED``. Both pulse in the cycle ``result_valid_o`` reports the
+outcome. Note that a datagram dropped for an overlap counts once, while a new
+datagram that finds every context busy counts once per fragment.
+
+Descriptor requests
+-------------------
+
+Each outcome leaves one group of requests, and groups are issued in decision
+order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - outcome
+     - requests
+   * - linked
+     - write the new buffer's links, offset, length and owner, then the next
+       link of the buffer before it and the previous link of the buffer after
+       it, where they exist
+   * - fragment freed
+     - compare-and-free of the fragment's buffer
+   * - datagram freed
+     - compare-and-free of the fragment's buffer, then a walk from the
+       datagram's first buffer
+   * - expired
+     - a walk from the datagram's first buffer
+
+A walk is issued only after every descriptor request ahead of it has been
+accepted, because the walker has the first slot of the descriptor table and
+would otherwise overtake the links. A datagram is presented on ``out_o`` only
+after its chain's requests have been accepted, so a reader of its descriptors
+sees the whole chain.
+
+Throughput and latency
+----------------------
+
+The unit accepts an operation (a fragment or an expiry) every other cycle,
+and ``in_ready_o`` is high in alternate cycles while the queue has room. The
+descriptor port then limits the rate: the in-order and reverse paths need at
+most two requests per fragment, so they keep one fragment every two cycles,
+and a hole-list fragment needs up to three. A 64-byte frame at 100 Gb/s takes
+3.6 cycles, so both keep line rate while the descriptor port is free. The
+queue holds 8 groups, and ``in_ready_o`` falls when fewer than four are free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - event
+     - cycles
+   * - fragment accepted to ``result_valid_o``
+     - 4
+   * - fragment accepted to its first descriptor request, queue empty
+     - 4
+   * - completing fragment accepted to ``out_valid_o``, queue empty
+     - 9
+
+Pipeline
+--------
+
+An operation passes four stages, one every two cycles, so the operation
+ahead of it is always two stages on.
+
+1. Accept: the key is compared with every CAM entry, and with the key of the
+   operation ahead, whose decision is not yet in the table.
+2. Read: the matching context's record is read from the RAM.
+3. Context: the record, or the one the operation ahead has just written, is
+   compared with the fragment (start and end against the path's edge, the
+   total and every hole at once), and the sum is added.
+4. Update: the decision is made, a context is allocated for a new key, the
+   record is written back, and the requests are queued.
+
+When the operation ahead has the same key, its outcome decides: if it kept
+the context, the record comes from its write, and if it freed it, the
+fragment starts a new datagram. Allocation waits for the update stage, so it
+sees every earlier free. The checksum leaves through three more stages after
+the queue: the payload sum is folded and added to the pseudo-header
+(addresses, protocol and L4 length) in a carry-save tree, and the total is
+folded and compared.
+
+Keys, generations and stamps sit in flops (about 7,000), and the records in a
+``flt_ram_1r1w`` of ``CFG.frag_contexts`` words of 564 bits. The records
+carry no ECC. A corrupted record affects one datagram, whose checksum is
+checked again at the L4 end.
+
+Reset
+-----
+
+Reset frees every context, clears the queue and the sweep, and loses every
+operation in flight. Buffers held by contexts at the reset are not freed and
+are left to the audit. ``in_ready_o`` is low during reset and in the first
+cycle after it, and a fragment offered then is accepted in the second cycle.
+
+Integration
+-----------
+
+Dispatch connects the unit as follows. None of this is built yet.
+
+- Frames of class ``CLS_IPV4_FRAG`` whose verdict passes the MAC, FCS,
+  length, truncation and IP header checks, and whose buffer was kept, go to
+  ``in_i``. Other fragments take the routes they take now.
+- The request is filled from the descriptor: source ``tuple.remote_addr[31:0]``,
+  destination ``tuple.local_addr[31:0]``, ``ip_proto``, ``ip_id``,
+  ``more_frags``, ``frag_offset``, ``payload_len = ip_len - (l4_offset -
+  l3_offset)``, the port and VLAN fields and both offsets. ``l4_sum`` comes
+  from the verdict and ``buffer`` from the writer's result.
+- ``tick_i`` comes from ``flt_ctrl_time``, ``timeout_i`` from
+  ``FRAG_TIMEOUT``, and ``drop_o`` and ``timeout_o`` feed ``FRAG_DROP`` and
+  ``FRAG_TIMEOUT``.
+- The descriptor and walk ports share the buffer manager's ports with the
+  other clients through arbiters that keep each client's order.
+- A datagram is handled like a frame whose headers sit in its first buffer.
+  Dispatch reads the L4 header from ``first`` at ``head.l4_offset``, builds
+  the tuple from ``head`` and ``key`` and looks it up when the protocol is
+  TCP. An offloaded datagram becomes a commit event with a chained buffer, and
+  any other goes to the pass-through ring as a chain, with class TCP, UDP or
+  other IP by protocol, IP header and length good, and L4 from
+  ``l4_csum_ok``. A UDP datagram whose checksum field is zero passes, which
+  dispatch sees in the header it reads.
+- The IP header in the first buffer is that of the first fragment, so its
+  length, MF bit and checksum are not the datagram's. A pass-through record
+  must give ``length`` and the chain, not that header.
+- Whoever takes a datagram owns its chain under ``owner``. It releases the
+  chain with one walk with that owner, or retags each buffer with a
+  descriptor write.
+- The audit will need the context valid bits and generations to tell a held
+  ``OWN_FRAG`` buffer from an orphan.
+
+Verification
+------------
+
+``dv/unit/frag`` holds the testbench. Its model keeps each datagram as a set
+of byte ranges and a total and applies the outcome rules above in acceptance
+order, with no knowledge of the paths. The bench models the descriptor table
+and the release walker, compares every result, descriptor request, walk and
+datagram with the model, and checks each datagram's chain link by link, its
+sum against a sum over the whole payload computed in one pass, and its
+checksum flag against the pseudo-header. Half of the generated datagrams
+carry a valid TCP or UDP checksum.
+
+At every quiet point it checks that each buffer given to the unit is free or
+owned by exactly one live datagram under that datagram's owner, that each
+datagram keeps one owner and no two share one, and that ``busy_o`` matches.
+Each test ends by setting the timeout to zero, after which every buffer must
+be back. An expiry must not come before its age reaches the timeout nor more
+than 1,500 cycles after. Descriptor, walk and output readies stall at random
+in the random runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - test
+     - content
+   * - ``directed``
+     - in order, last first and random order, mode changes from both paths,
+       a single fragment, duplicates on each path, last first and then an
+       overlapping middle fragment, overlap and length conflicts, malformed
+       fragments, the last allowed hole and one more, interleaved datagrams,
+       timeout expiry, every context busy and then one freed
+   * - ``random``
+     - random datagrams up to 8,900 bytes, 1 to 10 fragments in all three
+       orders, up to 24 open at once, with duplicates, overlaps, malformed
+       and lost fragments, a timeout of 120 ticks of 8 cycles
+   * - ``crowded``
+     - as ``random`` with up to 90 open, so contexts run out
+   * - ``reset``
+     - as ``random`` with four resets in mid-traffic, each with a fragment
+       offered through the reset and in the first cycle after it
+   * - ``linerate``
+     - 150 datagrams of four fragments per path, back to back with every
+       ready high
+
+The ``full`` build uses ``CFG_100G`` and the ``quad`` build ``CFG_4X25G``
+with four holes. The runs are started with ``make test-frag``, and all nine
+pass:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 14 12 12 12
+
+   * - run
+     - fragments
+     - datagrams
+     - duplicates
+     - drops
+     - timeouts
+     - cycles
+   * - ``full directed_1``
+     - 240
+     - 25
+     - 5
+     - 12
+     - 66
+     - 2,167
+   * - ``full random_1``
+     - 20,067
+     - 3,243
+     - 241
+     - 319
+     - 536
+     - 57,304
+   * - ``full random_2``
+     - 20,092
+     - 3,155
+     - 230
+     - 328
+     - 522
+     - 56,036
+   * - ``full crowded_3``
+     - 20,352
+     - 677
+     - 114
+     - 6,275
+     - 3,816
+     - 69,715
+   * - ``full reset_4``
+     - 12,085
+     - 1,854
+     - 132
+     - 202
+     - 335
+     - 33,432
+   * - ``full linerate_5``
+     - 1,800
+     - 450
+     - 0
+     - 0
+     - 0
+     - 4,093
+   * - ``quad directed_6``
+     - 236
+     - 25
+     - 5
+     - 12
+     - 66
+     - 2,159
+   * - ``quad random_7``
+     - 20,080
+     - 3,216
+     - 263
+     - 327
+     - 555
+     - 56,038
+   * - ``quad reset_8``
+     - 12,108
+     - 1,786
+     - 137
+     - 209
+     - 348
+     - 33,078
+
+Timeouts include the flush at the end of each test. In ``linerate`` the
+in-order and reverse paths took 2.02 cycles per fragment and the hole list
+2.23. Every result came 4 cycles after its fragment, and a datagram left 9
+cycles after its last fragment with the queue empty and up to 58 cycles under
+stalls.
+
+Four injected faults were caught: reading the record without the last-write
+bypass, ignoring the outcome of an operation ahead with the same key, and a
+single-fragment datagram keeping its context, by every run they were tried on,
+and a ninth hole accepted, by ``directed``. Three others proved equivalent,
+and the logic they touched was removed: a right remainder test for an open
+hole with a known total, which cannot occur, and generation checks on the
+sweep's mark and on an expiry's update, which the slot spacing and the
+allocation's priority make redundant. Lint (Verilator ``-Wall`` with the
+project waivers, slang) and a Yosys elaboration of the unit are clean.
+
+The unit's cover points were all hit by ``directed``, ``random``, ``crowded``
+and ``reset`` together: a same-key operation ahead that kept its context
+(1,169 times) and one that freed it (92), the last-write bypass (1,674), a
+change to the hole list from the in-order path (493) and from the reverse
+path (425), an expiry of a context freed since its pick (2), and a fragment
+finding every context busy.

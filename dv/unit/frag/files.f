@@ -1,0 +1,3 @@
+-f rtl/frag/flt_frag.f
+dv/unit/frag/tb_frag_model_pkg.sv
+dv/unit/frag/tb_frag.sv

@@ -1,0 +1,746 @@
+module tb_frag #(
+    parameter int unsigned BUILD = 0,
+    parameter int unsigned HOLES = 0   // hole-list entries, 0 for the build's own
+);
+
+  import flt_pkg::*;
+  import flt_frag_pkg::*;
+  import tb_frag_model_pkg::*;
+
+  localparam cfg_t CFG = with_holes(build_cfg(BUILD));
+
+  function automatic cfg_t with_holes(cfg_t cfg);
+    if (HOLES != 0) cfg.frag_holes = HOLES;
+    return cfg;
+  endfunction
+
+  localparam int unsigned Buffers = CFG.buf_count;
+  localparam int unsigned WatchdogCycles = 3_000_000;
+  localparam int unsigned LateCycles = 1500;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned seed;
+  string test_name;
+  int errors = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  // DUT
+  logic                      tick;
+  tick_t                     timeout_reg;
+  logic                      in_valid;
+  logic                      in_ready;
+  frag_req_t                 in_req;
+  logic                      out_valid;
+  logic                      out_ready;
+  frag_dgram_t               out_dgram;
+  logic                      result_valid;
+  frag_result_t              result;
+  logic                      desc_valid;
+  logic                      desc_ready;
+  buf_desc_req_t             desc_req;
+  logic                      walk_valid;
+  logic                      walk_ready;
+  buf_walk_req_t             walk_req;
+  logic                      drop_pulse;
+  logic                      timeout_pulse;
+  logic          [CtxBits:0] busy;
+
+  flt_frag #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_ni),
+      .tick_i          (tick),
+      .timeout_i       (timeout_reg),
+      .in_valid_i      (in_valid),
+      .in_ready_o      (in_ready),
+      .in_i            (in_req),
+      .out_valid_o     (out_valid),
+      .out_ready_i     (out_ready),
+      .out_o           (out_dgram),
+      .result_valid_o  (result_valid),
+      .result_o        (result),
+      .desc_req_valid_o(desc_valid),
+      .desc_req_ready_i(desc_ready),
+      .desc_req_o      (desc_req),
+      .walk_valid_o    (walk_valid),
+      .walk_ready_i    (walk_ready),
+      .walk_o          (walk_req),
+      .drop_o          (drop_pulse),
+      .timeout_o       (timeout_pulse),
+      .busy_o          (busy)
+  );
+
+  // TIMEBASE
+  int unsigned tick_period = 64;
+  int unsigned tick_count_down = 0;
+  longint ticks = 0;
+  longint timeout_changed = 0;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick <= 1'b0;
+      tick_count_down = tick_period;
+    end else begin
+      tick <= 1'b0;
+      if (tick_count_down <= 1) begin
+        tick <= 1'b1;
+        tick_count_down = tick_period;
+      end else begin
+        tick_count_down--;
+      end
+      if (tick) ticks++;
+    end
+  end
+
+  function automatic void set_timeout(int unsigned value);
+    timeout_reg = tick_t'(value);
+    timeout_changed = ticks;
+  endfunction
+
+  // DATAGRAM SOURCE
+  // Every datagram is cut from its own payload, which is longer than the datagram so that
+  // conflicting fragments can run past its end.
+  typedef struct {
+    frag_key_t    key;
+    byte unsigned bytes[];
+    int unsigned  length;
+  } source_t;
+
+  source_t sources[$];
+  int unsigned next_id = 1;
+
+  typedef struct {
+    frag_req_t   req;
+    int unsigned source;
+  } stim_t;
+
+  stim_t stim_queue[$];
+
+  function automatic frag_key_t new_key();
+    frag_key_t k;
+    k.src = $urandom();
+    k.dst = $urandom();
+    case ($urandom_range(
+        3
+    ))
+      0, 1: k.proto = 8'd6;
+      2: k.proto = 8'd17;
+      default: k.proto = 8'($urandom_range(255));
+    endcase
+    k.id = 16'(next_id++);
+    return k;
+  endfunction
+
+  function automatic int unsigned new_source(frag_key_t key, int unsigned length, bit good_sum);
+    source_t s;
+    logic [15:0] sum;
+    s.key = key;
+    s.length = length;
+    s.bytes = new[length + 64];
+    foreach (s.bytes[i]) s.bytes[i] = 8'($urandom());
+    if (good_sum && length >= 18 && (key.proto == 6 || key.proto == 17)) begin
+      int unsigned at;
+      at = key.proto == 6 ? 16 : 6;
+      s.bytes[at] = 0;
+      s.bytes[at+1] = 0;
+      sum = pseudo_sum(key, length, full_sum(s.bytes, length));
+      s.bytes[at] = ~sum[15:8];
+      s.bytes[at+1] = ~sum[7:0];
+    end
+    sources.push_back(s);
+    return sources.size() - 1;
+  endfunction
+
+  function automatic logic [15:0] pseudo_sum(frag_key_t key, int unsigned length,
+                                             logic [15:0] payload);
+    longint unsigned acc;
+    acc = key.src[31:16] + key.src[15:0] + key.dst[31:16] + key.dst[15:0] + key.proto + length +
+        payload;
+    while (acc >> 16 != 0) acc = (acc & 64'hFFFF) + (acc >> 16);
+    return 16'(acc);
+  endfunction
+
+  function automatic logic [15:0] slice_sum(int unsigned source, int unsigned start,
+                                            int unsigned length);
+    byte unsigned part[];
+    part = new[length];
+    for (int unsigned i = 0; i < length; i++) part[i] = sources[source].bytes[start+i];
+    return full_sum(part, length);
+  endfunction
+
+  function automatic stim_t fragment(int unsigned source, int unsigned start, int unsigned length,
+                                     bit more);
+    stim_t s;
+    s.source = source;
+    s.req = '0;
+    s.req.key = sources[source].key;
+    s.req.head = '{
+        port: port_t'($urandom_range(CFG.num_ports - 1)),
+        vlan_count: 2'($urandom_range(2)),
+        outer_vid: 12'($urandom()),
+        l3_offset: 5'd14,
+        l4_offset: 8'(34 + 4 * $urandom_range(10))
+    };
+    s.req.more_frags = more;
+    s.req.frag_offset = 13'(start / 8);
+    s.req.payload_len = 16'(length);
+    s.req.l4_sum = slice_sum(source, start, length);
+    return s;
+  endfunction
+
+  // Cuts a datagram into fragments of whole 8-byte units
+  function automatic void cut(int unsigned source, int unsigned pieces, inout stim_t out[$]);
+    int unsigned length, at, size, left;
+    length = sources[source].length;
+    at = 0;
+    for (int unsigned p = 0; p < pieces && at < length; p++) begin
+      left = length - at;
+      if (p == pieces - 1 || left <= 8) size = left;
+      else begin
+        size = 8 * $urandom_range(1, (left - 1) / 8 / (pieces - p) + 1);
+        if (size >= left) size = left;
+      end
+      out.push_back(fragment(source, at, size, at + size < length));
+      at += size;
+    end
+  endfunction
+
+  typedef enum int {
+    ORDER_FORWARD,
+    ORDER_REVERSE,
+    ORDER_RANDOM
+  } order_e;
+
+  function automatic void arrange(inout stim_t frags[$], input order_e order);
+    stim_t tmp;
+    int unsigned j;
+    case (order)
+      ORDER_REVERSE: frags.reverse();
+      ORDER_RANDOM: begin
+        for (int i = frags.size() - 1; i > 0; i--) begin
+          j = $urandom_range(i);
+          tmp = frags[i];
+          frags[i] = frags[j];
+          frags[j] = tmp;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // BUFFER TABLE
+  buf_desc_t   table_mem[Buffers];
+  bit          in_use   [Buffers];  // given to the unit and not yet freed or taken back
+  int unsigned free_pool[      $];
+
+  function automatic int unsigned take_buffer();
+    int unsigned pick, num;
+    if (free_pool.size() == 0) return Buffers;
+    pick = $urandom_range(free_pool.size() - 1);
+    num  = free_pool[pick];
+    free_pool.delete(pick);
+    in_use[num] = 1;
+    table_mem[num] = '0;
+    table_mem[num].owner = '{kind: OWN_INFLIGHT, id: '0, gen: '0};
+    table_mem[num].length = frame_len_t'($urandom_range(64, 1500));
+    return num;
+  endfunction
+
+  function automatic void give_back(int unsigned num);
+    if (!in_use[num]) fail($sformatf("buffer %0d released twice", num));
+    in_use[num] = 0;
+    table_mem[num] = '0;
+    free_pool.push_back(num);
+  endfunction
+
+  // EXPECTATIONS
+  typedef struct {
+    frag_req_t   req;
+    longint      tick;
+    int unsigned cycle;
+  } accepted_t;
+
+  typedef struct {
+    owner_t      owner;
+    int unsigned buffers[$];
+  } walk_expect_t;
+
+  typedef struct {
+    datagram_c   datagram;
+    int unsigned source;
+    int unsigned accepted;  // cycle the last fragment was accepted
+  } out_expect_t;
+
+  accepted_t    accepted       [         $];
+  int unsigned  accepted_source[         $];
+  walk_expect_t walk_expects   [         $];
+  out_expect_t  out_expects    [         $];
+  bit           free_expects   [   Buffers];
+  int unsigned  source_of      [frag_key_t];
+  int unsigned count_drop, count_timeout, seen_drop, seen_timeout;
+  int unsigned count_complete, count_duplicate, count_fragments;
+  int unsigned outcome_seen [8];
+  int unsigned walker_busy;
+  bit          tight_expiry;
+  int unsigned latency_min = '1, latency_max, result_latency_max;
+  int unsigned resets_done;
+  longint      last_activity;
+  int unsigned desc_stall_percent = 0;
+  int unsigned walk_stall_percent = 0;
+  int unsigned out_stall_percent = 0;
+  int unsigned gap_percent = 0;
+
+  function automatic void reset_bench();
+    free_pool.delete();
+    for (int b = 0; b < Buffers; b++) begin
+      table_mem[b] = '0;
+      in_use[b] = 0;
+      free_expects[b] = 0;
+      free_pool.push_back(b);
+    end
+    reset_model();
+    contexts   = CFG.frag_contexts;
+    hole_limit = CFG.frag_holes;
+    accepted.delete();
+    accepted_source.delete();
+    walk_expects.delete();
+    out_expects.delete();
+    walker_busy = 0;
+  endfunction
+
+  // DRIVER AND MONITOR
+  // One block handles every port in a fixed order, results first, so an expectation is always in
+  // place before the request it describes.
+  int unsigned present_source;
+
+  task automatic load_next();
+    if (stim_queue.size() > 0 && $urandom_range(99) >= gap_percent) begin
+      stim_t s;
+      int unsigned num;
+      num = take_buffer();
+      if (num == Buffers) begin
+        in_valid <= 1'b0;
+        return;
+      end
+      s = stim_queue.pop_front();
+      s.req.buffer = buf_num_t'(num);
+      in_req   <= s.req;
+      in_valid <= 1'b1;
+      present_source = s.source;
+    end else begin
+      in_valid <= 1'b0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      if (in_ready) fail("in_ready high during reset");
+    end else begin
+      // RESULTS
+      if (result_valid) handle_result(result);
+
+      // DESCRIPTOR PORT
+      if (desc_valid && desc_ready) handle_desc(desc_req);
+      desc_ready <= $urandom_range(99) >= desc_stall_percent;
+
+      // WALKER
+      if (walk_valid && walk_ready) begin
+        walker_busy = handle_walk(walk_req);
+      end else if (walker_busy > 0) begin
+        walker_busy--;
+      end
+      walk_ready <= walker_busy == 0 && $urandom_range(99) >= walk_stall_percent;
+
+      // DATAGRAMS
+      if (out_valid && out_ready) handle_out(out_dgram);
+      out_ready <= $urandom_range(99) >= out_stall_percent;
+
+      // COUNTERS
+      if (drop_pulse) seen_drop++;
+      if (timeout_pulse) seen_timeout++;
+
+      // FRAGMENTS
+      if (in_valid && in_ready) begin
+        accepted.push_back('{req: in_req, tick: ticks, cycle: cycle});
+        accepted_source.push_back(present_source);
+        count_fragments++;
+        load_next();
+      end else if (!in_valid) begin
+        load_next();
+      end
+
+      if (result_valid || desc_valid || walk_valid || out_valid || in_valid || walker_busy > 0)
+        last_activity = cycle;
+      if (tick) check_late();
+    end
+  end
+
+  function automatic void learn_owner(datagram_c d, owner_t owner);
+    if (!d.owner_known) begin
+      foreach (live[i]) begin
+        if (live[i] != d && live[i].owner_known && live[i].owner == owner)
+          fail($sformatf("owner %p given to two datagrams", owner));
+      end
+      if (owner.kind != OWN_FRAG || 32'(owner.id) >= CFG.frag_contexts)
+        fail($sformatf("bad datagram owner %p", owner));
+      d.owner_known = 1;
+      d.owner = owner;
+    end else if (d.owner != owner) begin
+      fail($sformatf("datagram %0d changed owner from %p to %p", d.serial, d.owner, owner));
+    end
+  endfunction
+
+  function automatic void handle_result(frag_result_t r);
+    outcome_seen[r.outcome]++;
+    if (r.outcome == FRAG_EXPIRED) begin
+      datagram_c d;
+      walk_expect_t w;
+      d = null;
+      foreach (live[i]) if (live[i].owner_known && live[i].owner == r.owner) d = live[i];
+      if (d == null) begin
+        fail($sformatf("expiry of owner %p, which holds no datagram", r.owner));
+        return;
+      end
+      if (ticks - d.born < longint'(timeout_reg))
+        fail($sformatf(
+             "datagram %0d expired after %0d ticks, timeout %0d",
+             d.serial,
+             ticks - d.born,
+             timeout_reg
+             ));
+      w.owner = d.owner;
+      foreach (d.pieces[i]) w.buffers.push_back(d.pieces[i].buffer);
+      walk_expects.push_back(w);
+      retire(d);
+      count_timeout++;
+      return;
+    end
+    if (accepted.size() == 0) begin
+      fail("result without a fragment");
+      return;
+    end
+    begin
+      accepted_t a;
+      int unsigned source;
+      expect_t x;
+      datagram_c earlier;
+      a = accepted.pop_front();
+      source = accepted_source.pop_front();
+      if (cycle - a.cycle > result_latency_max) result_latency_max = cycle - a.cycle;
+      if (r.buffer != a.req.buffer)
+        fail($sformatf("result for buffer %0d, expected %0d", r.buffer, a.req.buffer));
+      earlier = find(a.req.key);
+      x = predict(a.req, a.tick);
+      if (r.outcome != x.outcome)
+        fail($sformatf(
+             "fragment key id %0h offset %0d len %0d mf %0d: outcome %s, expected %s",
+             a.req.key.id,
+             a.req.frag_offset * 8,
+             a.req.payload_len,
+             a.req.more_frags,
+             r.outcome.name(),
+             x.outcome.name()
+             ));
+      if (x.datagram != null && !(x.outcome == FRAG_MALFORMED && earlier == null))
+        learn_owner(x.datagram, r.owner);
+      if (x.free_buffer) free_expects[a.req.buffer] = 1;
+      if (x.walk) begin
+        walk_expect_t w;
+        w.owner   = x.datagram.owner;
+        w.buffers = x.walk_buffers;
+        walk_expects.push_back(w);
+      end
+      if (x.complete) begin
+        out_expects.push_back('{datagram: x.datagram, source: source, accepted: a.cycle});
+        count_complete++;
+      end
+      if (x.outcome inside {FRAG_DROPPED, FRAG_MALFORMED, FRAG_NO_CONTEXT}) count_drop++;
+      if (x.outcome == FRAG_DUPLICATE) count_duplicate++;
+    end
+  endfunction
+
+  function automatic void handle_desc(buf_desc_req_t q);
+    int unsigned num;
+    num = q.num;
+    if (num >= Buffers || !in_use[num]) begin
+      fail($sformatf(
+           "descriptor request %s for buffer %0d, which the unit does not hold", q.op.name(), num));
+      return;
+    end
+    case (q.op)
+      DESC_FREE: begin
+        if (table_mem[num].owner != q.expected || q.expected.kind == OWN_FREE) begin
+          fail($sformatf(
+               "free of buffer %0d refused: owner %p, expected %p",
+               num,
+               table_mem[num].owner,
+               q.expected
+               ));
+        end else begin
+          if (!free_expects[num]) fail($sformatf("buffer %0d freed unexpectedly", num));
+          free_expects[num] = 0;
+          give_back(num);
+        end
+      end
+      DESC_WRITE: begin
+        if (q.fields.next) table_mem[num].next = q.data.next;
+        if (q.fields.prev) table_mem[num].prev = q.data.prev;
+        if (q.fields.offset) table_mem[num].offset = q.data.offset;
+        if (q.fields.length) table_mem[num].length = q.data.length;
+        if (q.fields.owner) table_mem[num].owner = q.data.owner;
+      end
+      default: fail("descriptor read from the reassembly unit");
+    endcase
+  endfunction
+
+  // Frees a chain the way the release walker does
+  function automatic int unsigned handle_walk(buf_walk_req_t w);
+    walk_expect_t e;
+    buf_link_t link;
+    int unsigned freed[$];
+    if (walk_expects.size() == 0) begin
+      fail($sformatf("walk from buffer %0d not expected", w.head));
+      return 2;
+    end
+    e = walk_expects.pop_front();
+    if (w.owner != e.owner) fail($sformatf("walk owner %p, expected %p", w.owner, e.owner));
+    link = '{valid: 1'b1, num: w.head};
+    while (link.valid) begin
+      int unsigned num;
+      num = link.num;
+      if (!in_use[num] || table_mem[num].owner != w.owner) begin
+        fail($sformatf("walk stopped at buffer %0d with owner %p", num, table_mem[num].owner));
+        break;
+      end
+      link = table_mem[num].next;
+      freed.push_back(num);
+      give_back(num);
+    end
+    freed.sort();
+    e.buffers.sort();
+    if (freed != e.buffers) fail($sformatf("walk freed %p, expected %p", freed, e.buffers));
+    return 2 * freed.size() + 2;
+  endfunction
+
+  function automatic void handle_out(frag_dgram_t o);
+    out_expect_t e;
+    datagram_c d;
+    piece_t s[$];
+    buf_link_t link, back;
+    logic [15:0] payload;
+    bit ok;
+    int unsigned at;
+    if (out_expects.size() == 0) begin
+      fail("datagram not expected");
+      return;
+    end
+    e = out_expects.pop_front();
+    d = e.datagram;
+    if (cycle - e.accepted < latency_min) latency_min = cycle - e.accepted;
+    if (cycle - e.accepted > latency_max) latency_max = cycle - e.accepted;
+    sorted(d, s);
+    if (o.key != d.key) fail($sformatf("datagram key %p, expected %p", o.key, d.key));
+    if (o.owner != d.owner) fail($sformatf("datagram owner %p, expected %p", o.owner, d.owner));
+    if (32'(o.length) != d.total)
+      fail($sformatf("datagram length %0d, expected %0d", o.length, d.total));
+    if (32'(o.buffers) != s.size())
+      fail($sformatf("datagram of %0d buffers, expected %0d", o.buffers, s.size()));
+    if (o.head != d.head) fail($sformatf("datagram head %p, expected %p", o.head, d.head));
+    if (32'(o.first) != s[0].buffer || 32'(o.last) != s[$].buffer)
+      fail($sformatf(
+           "chain %0d to %0d, expected %0d to %0d", o.first, o.last, s[0].buffer, s[$].buffer));
+
+    // independent sum over the whole payload
+    payload = full_sum(sources[e.source].bytes, d.total);
+    ok = pseudo_sum(d.key, d.total, payload) == 16'hFFFF || (d.key.proto != 6 && d.key.proto != 17);
+    if (o.l4_sum != payload) fail($sformatf("datagram sum %h, expected %h", o.l4_sum, payload));
+    if (o.l4_csum_ok != ok)
+      fail($sformatf("datagram checksum flag %0d, expected %0d", o.l4_csum_ok, ok));
+
+    // chain in offset order, then taken over as dispatch would
+    link = '{valid: 1'b1, num: o.first};
+    back = '0;
+    at   = 0;
+    foreach (s[i]) begin
+      int unsigned num;
+      if (!link.valid || link.num != s[i].buffer) begin
+        fail($sformatf("chain step %0d reaches %p, expected buffer %0d", i, link, s[i].buffer));
+        break;
+      end
+      num = link.num;
+      if (table_mem[num].prev != back)
+        fail($sformatf("buffer %0d back link %p", num, table_mem[num].prev));
+      if (table_mem[num].owner != o.owner)
+        fail($sformatf("buffer %0d owner %p", num, table_mem[num].owner));
+      if (32'(table_mem[num].offset) != s[i].l4_offset || 32'(table_mem[num].length) != s[i].length)
+        fail($sformatf(
+             "buffer %0d offset %0d length %0d, expected %0d and %0d",
+             num,
+             table_mem[num].offset,
+             table_mem[num].length,
+             s[i].l4_offset,
+             s[i].length
+             ));
+      if (s[i].start != at) fail($sformatf("piece at %0d, expected %0d", s[i].start, at));
+      at   = s[i].stop;
+      back = link;
+      link = table_mem[num].next;
+    end
+    if (link.valid) fail("chain runs past the last buffer");
+    foreach (s[i]) if (in_use[s[i].buffer]) give_back(s[i].buffer);
+  endfunction
+
+  function automatic void check_late();
+    foreach (live[i]) begin
+      longint due;
+      due = live[i].born + longint'(timeout_reg);
+      if (timeout_changed > due) due = timeout_changed;
+      // The unit stamps a context up to a tick later than the bench, and the bound in cycles holds
+      // only while its queue has room.
+      if (tight_expiry ? (ticks - due - 1) * longint'(tick_period) > longint'(CFG.frag_contexts + 12 + tick_period)
+                       : ticks - due > longint'(LateCycles / tick_period))
+        fail($sformatf(
+             "datagram %0d not expired %0d ticks after its deadline", live[i].serial, ticks - due));
+    end
+  endfunction
+
+  // QUIESCENCE AND OWNERSHIP
+  task automatic settle();
+    while (stim_queue.size() > 0 || in_valid) @(posedge clk);
+    while (cycle - last_activity < 40) @(posedge clk);
+  endtask
+
+  // Every buffer the unit holds is owned by exactly one live datagram, and every buffer of a live
+  // datagram carries that datagram's owner.
+  function automatic void check_ownership();
+    int unsigned held;
+    held = 0;
+    foreach (live[i]) begin
+      if (!live[i].owner_known) fail($sformatf("live datagram %0d has no owner", live[i].serial));
+      foreach (live[i].pieces[p]) begin
+        int unsigned num;
+        num = live[i].pieces[p].buffer;
+        if (!in_use[num] || table_mem[num].owner != live[i].owner)
+          fail($sformatf(
+               "buffer %0d of datagram %0d has owner %p, expected %p",
+               num,
+               live[i].serial,
+               table_mem[num].owner,
+               live[i].owner
+               ));
+        held++;
+      end
+    end
+    for (int b = 0; b < Buffers; b++) begin
+      if (in_use[b]) begin
+        held--;
+        if (free_expects[b]) fail($sformatf("buffer %0d was never freed", b));
+      end
+    end
+    if (held != 0) fail($sformatf("%0d buffers held beyond the live datagrams", -held));
+    if (32'(busy) != live.size())
+      fail($sformatf("%0d contexts busy, %0d datagrams live", busy, live.size()));
+    if (walk_expects.size() != 0) fail($sformatf("%0d walks never came", walk_expects.size()));
+    if (out_expects.size() != 0) fail($sformatf("%0d datagrams never came", out_expects.size()));
+    if (accepted.size() != 0) fail($sformatf("%0d fragments without a result", accepted.size()));
+  endfunction
+
+  // Lets every context expire, then every buffer must be back
+  task automatic flush();
+    settle();
+    check_ownership();
+    set_timeout(0);
+    repeat (3 * CFG.frag_contexts + 20) @(posedge clk);
+    settle();
+    check_ownership();
+    if (live.size() != 0) fail($sformatf("%0d datagrams left after the flush", live.size()));
+    if (free_pool.size() != Buffers)
+      fail($sformatf("%0d buffers leaked", Buffers - free_pool.size()));
+    set_timeout(16'hFFFF);
+  endtask
+
+  // RESET
+  // Reset is asserted and released between clock edges, so no handshake falls on either edge. A
+  // fragment being presented stays presented, so it is offered in the first cycle after reset.
+  task automatic do_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    reset_bench();
+    if (in_valid) begin
+      foreach (free_pool[i]) begin
+        if (free_pool[i] == 32'(in_req.buffer)) begin
+          free_pool.delete(i);
+          break;
+        end
+      end
+      in_use[in_req.buffer] = 1;
+      table_mem[in_req.buffer].owner = '{kind: OWN_INFLIGHT, id: '0, gen: '0};
+    end
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_ni = 1'b1;
+    #0;
+    if (in_ready) fail("in_ready high in the first cycle after reset");
+    @(negedge clk);
+    if (!in_ready) fail("in_ready low in the second cycle after reset");
+    resets_done++;
+  endtask
+
+  `include "tb_frag_tests.svh"
+
+  initial begin
+    in_valid = 1'b0;
+    in_req = '0;
+    desc_ready = 1'b0;
+    walk_ready = 1'b0;
+    out_ready = 1'b0;
+    timeout_reg = 16'hFFFF;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+    void'($urandom(seed));
+    reset_bench();
+    repeat (3) @(posedge clk);
+    rst_ni <= 1'b1;
+    @(posedge clk);
+    run_test();
+    settle();
+    if (seen_drop != count_drop)
+      fail($sformatf("FRAG_DROP pulsed %0d times, expected %0d", seen_drop, count_drop));
+    if (seen_timeout != count_timeout)
+      fail($sformatf("FRAG_TIMEOUT pulsed %0d times, expected %0d", seen_timeout, count_timeout));
+    $display(
+        "outcomes: %0d accepted, %0d complete, %0d duplicate, %0d dropped, %0d malformed, %0d no context, %0d expired, %0d resets",
+        outcome_seen[FRAG_ACCEPTED], outcome_seen[FRAG_COMPLETE], outcome_seen[FRAG_DUPLICATE],
+        outcome_seen[FRAG_DROPPED], outcome_seen[FRAG_MALFORMED], outcome_seen[FRAG_NO_CONTEXT],
+        outcome_seen[FRAG_EXPIRED], resets_done);
+    $display(
+        "latency: result %0d cycles at most, datagram %0d to %0d cycles after its last fragment",
+        result_latency_max, latency_min, latency_max);
+    $display(
+        "%s seed %0d: %0d fragments, %0d datagrams, %0d duplicates, %0d drops, %0d timeouts, %0d cycles",
+        test_name, seed, count_fragments, count_complete, count_duplicate, count_drop,
+        count_timeout, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/frag/flt_frag_pkg.sv
+rtl/frag/flt_frag_update.sv
+rtl/frag/flt_frag_queue.sv
+rtl/frag/flt_frag.sv

@@ -359,6 +359,12 @@ are the ``flt_pkg`` types below.
      - out
      - ``alloc_result_t``, ``port_t``
      - per-frame result
+   * - ``progress_valid_o``, ``progress_o``
+     - out
+     - ``buf_progress_t``
+     - bytes of the port's frame now in the banks, pulsed with each row
+       write, at a frame's first beat and at its end, as given in Ring-data
+       mover, Frame progress
    * - ``rd_req_valid_i``, ``rd_req_ready_o``, ``rd_req_i``
      - in, out, in
      - ``buf_read_req_t``

@@ -24,6 +24,9 @@ module flt_bufmgr_writer #(
     output logic                                                              result_valid_o,
     output flt_pkg::alloc_result_t                                            result_o,
     output flt_pkg::port_t                                                    result_port_o,
+    // frame bytes now in the banks
+    output logic                                                              progress_valid_o,
+    output flt_pkg::buf_progress_t                                            progress_o,
     // descriptor update at the last beat
     output logic                                                              op_valid_o,
     input  logic                                                              op_ready_i,
@@ -241,6 +244,39 @@ module flt_bufmgr_writer #(
     end
   end
 
+  // PROGRESS
+  // A pulse goes through two stages beside the address pipeline, so it comes
+  // in the cycle its row is written. A frame without a buffer gets only its
+  // closing pulse, because its buffer number means nothing.
+  logic          progress_push;
+  buf_progress_t progress_in;
+  logic          progress_valid_q;
+  buf_progress_t progress_q;
+
+  always_comb begin
+    progress_push = row_valid
+                 || (accept && ((in_beat_i.beat.first && current.has_buf) || in_beat_i.beat.last));
+    progress_in.port = in_beat_i.beat.port;
+    progress_in.buffer = current.num;
+    progress_in.bytes = row_valid ? updated.len : '0;
+    progress_in.last = in_beat_i.beat.last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      progress_valid_q <= 1'b0;
+      progress_valid_o <= 1'b0;
+    end else begin
+      progress_valid_q <= progress_push;
+      progress_valid_o <= progress_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (progress_push) progress_q <= progress_in;
+    if (progress_valid_q) progress_o <= progress_q;
+  end
+
   // READ CHECK
   always_comb begin
     check_blocked_o = (pending_valid_q && pending_q.num == check_num_i && pending_q.row == check_row_i)
@@ -274,6 +310,11 @@ module flt_bufmgr_writer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept && in_beat_i.beat.first |-> in_beat_i.pool < 2'(Pools))
   else $error("flt_bufmgr_writer: pool %0d does not exist", in_beat_i.pool);
+
+  a_progress_with_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    progress_valid_o && progress_o.bytes != '0 |-> write_valid_o)
+  else $error("flt_bufmgr_writer: progress pulse without its row write");
 
   a_writes_flow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_ready)

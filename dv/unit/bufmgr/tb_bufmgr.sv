@@ -51,6 +51,8 @@ module tb_bufmgr;
   logic          [      1:0]                ecc_uncorrectable;
   logic                                     double_free;
   logic          [Pools-1:0][CountBits-1:0] free_count;
+  logic                                     progress_valid;
+  buf_progress_t                            progress;
 
   flt_bufmgr #(
       .CFG(CFG)
@@ -70,6 +72,8 @@ module tb_bufmgr;
       .result_valid_o     (result_valid),
       .result_o           (result),
       .result_port_o      (result_port),
+      .progress_valid_o   (progress_valid),
+      .progress_o         (progress),
       .rd_req_valid_i     (rd_req_valid),
       .rd_req_ready_o     (rd_req_ready),
       .rd_req_i           (rd_req),
@@ -266,6 +270,8 @@ module tb_bufmgr;
       active[p].got_buffer = 0;
     end
     done_q.delete();
+    progress_q.delete();
+    frame_buffer.delete();
     rd_q.delete();
     rd_expect.delete();
     desc_q.delete();
@@ -392,6 +398,7 @@ module tb_bufmgr;
       // a one-beat frame is already queued for its result
       if (sent_q[p].size() > 0 && sent_q[p][$].frame.id == f.id) sent_q[p][$].num = num;
       if (f.read_all && f.len <= PoolBytes[f.pool]) queue_reads(num, f.id, f.len);
+      frame_buffer[f.id] = num;
     end
 
     if (wr_valid && wr_ready) begin
@@ -401,6 +408,7 @@ module tb_bufmgr;
         active[beat_port].got_buffer = model_free[f.pool] > 0;
         if (active[beat_port].got_buffer) model_free[f.pool]--;
       end
+      expect_progress(f, tx_beat[beat_port], active[beat_port].got_buffer);
       beat_pending = 0;
       if (wr_beat.beat.last) begin
         sent_q[beat_port].push_back(active[beat_port]);
@@ -453,6 +461,77 @@ module tb_bufmgr;
         };
         done_q.push_back(s);
       end
+    end
+  endfunction
+
+  // PROGRESS MODEL
+  // A beat that completes a row, or the last beat, reports the bytes now in
+  // the banks. A frame's first beat reports zero bytes when it has a buffer,
+  // and a last beat that writes no row closes the frame with zero bytes.
+  // Each pulse comes two cycles after its beat, with its row write.
+  typedef struct {
+    longint due;
+    int     id;
+    int     port;
+    bit     check_buffer;
+    int     bytes;
+    bit     last;
+  } progress_t;
+
+  progress_t progress_q      [$];
+  int        frame_buffer    [int];  // buffer taken by each frame id
+  int        progress_pulses;
+
+  function automatic void expect_progress(frame_t f, int index, bit got_buffer);
+    bit last = (index + 1) * BeatBytes >= f.len;
+    bit row = got_buffer && index * BeatBytes < PoolBytes[f.pool] && (index % 2 == 1 || last);
+    int bytes = (index + 1) * BeatBytes;
+    if (bytes > f.len) bytes = f.len;
+    if (bytes > 16383) bytes = 16383;
+    if (row) begin
+      progress_q.push_back('{due: cycle + 2, id: f.id, port: f.port, check_buffer: 1,
+                           bytes: bytes, last: last});
+    end else if (index == 0 && got_buffer) begin
+      progress_q.push_back('{due: cycle + 2, id: f.id, port: f.port, check_buffer: 1, bytes: 0,
+                           last: 0});
+    end else if (last) begin
+      progress_q.push_back('{due: cycle + 2, id: f.id, port: f.port, check_buffer: got_buffer,
+                           bytes: 0, last: 1});
+    end
+  endfunction
+
+  function automatic void sample_progress();
+    if (progress_q.size() > 0 && progress_q[0].due == cycle) begin
+      progress_t e = progress_q.pop_front();
+      if (!progress_valid) begin
+        fail($sformatf(
+             "no progress pulse for frame %0d (%0d bytes, last %0d)", e.id, e.bytes, e.last));
+      end else begin
+        progress_pulses++;
+        if (int'(progress.port) != e.port || int'(progress.bytes) != e.bytes || progress.last != e.last)
+          fail($sformatf(
+               "progress port %0d bytes %0d last %0d, expected %0d %0d %0d for frame %0d",
+               progress.port,
+               progress.bytes,
+               progress.last,
+               e.port,
+               e.bytes,
+               e.last,
+               e.id
+               ));
+        if (e.check_buffer && (!frame_buffer.exists(
+                e.id
+            ) || int'(progress.buffer) != frame_buffer[e.id]))
+          fail($sformatf("progress of frame %0d names buffer %0d", e.id, progress.buffer));
+      end
+    end else if (progress_valid) begin
+      fail($sformatf(
+           "unexpected progress pulse: port %0d buffer %0d bytes %0d last %0d",
+           progress.port,
+           progress.buffer,
+           progress.bytes,
+           progress.last
+           ));
     end
   endfunction
 
@@ -692,6 +771,7 @@ module tb_bufmgr;
         sample_desc();
         sample_walker();
         sample_counters();
+        sample_progress();
         release_frames();
       end
     end
@@ -1208,6 +1288,8 @@ module tb_bufmgr;
       default: fail($sformatf("unknown test %s", test));
     endcase
     cycles(10);
+    if (progress_q.size() > 0) fail($sformatf("%0d progress pulses never came", progress_q.size()));
+    $display("progress: %0d pulses checked", progress_pulses);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -38,7 +38,8 @@ test_for() {
     */flt_csum_acc.sv) echo dv/unit/common_csum ;;
     */flt_fifo.sv | */flt_skid.sv | */flt_rst_sync.sv) echo dv/unit/common_fifo ;;
     rtl/common/*) echo dv/unit/common_ecc ;;
-    */flt_ctrl_regs.sv) echo dv/unit/ctrl_regs ;;
+    */flt_ctrl_regs.sv | */flt_ctrl_time.sv) echo dv/unit/ctrl_regs ;;
+    */flt_ctrl_cmd.sv) echo dv/unit/ctrl_cmd ;;
     rtl/top/* | */flt_rx_dispatch.sv) echo dv/unit/toe ;;
     *) echo "dv/unit/$2" ;;
   esac

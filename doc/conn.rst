@@ -4,11 +4,12 @@ Connection pipeline
 ``flt_conn`` owns the 512-bit receive state of every connection and decides,
 for each event, what becomes of it. The state sits in one
 ``flt_ram_ecc_1r1w`` of ``CFG.conn_count`` words, each eight 64-bit SECDED
-lanes. Events enter from a fixed-priority arbiter, one every two cycles, and
-are processed strictly in the order they were accepted. Each event reads the
-state, checks it, writes it back with new ECC, and produces a decision for
-``flt_place``, a buffer instruction for ``flt_bufmgr``, and, where needed, an
-ACK request or an exception post.
+lanes. Events enter through an arbiter, one every two cycles, and are
+processed strictly in the order they were accepted. The arbiter serves
+commits first but bounds the wait of every other port (see Fairness). Each
+event reads the state, checks it, writes it back with new ECC, and produces
+a decision for ``flt_place``, a buffer instruction for ``flt_bufmgr``, and,
+where needed, an ACK request or an exception post.
 
 The unit is built from four files: ``flt_conn_pkg`` (pipeline types),
 ``flt_conn_arb`` (arbiter), ``flt_conn_decide`` (the update stage) and
@@ -92,7 +93,7 @@ appear in the same cycle.
    * - ``commit_valid_i``, ``commit_ready_o``, ``commit_i``
      - in
      - ``flt_pkg::commit_event_t``
-     - commit events from ``flt_rx_dispatch``, highest priority
+     - commit events from ``flt_rx_dispatch``
    * - ``other_valid_i``, ``other_ready_o``, ``other_i``
      - in
      - ``flt_pkg::conn_other_t``
@@ -100,8 +101,7 @@ appear in the same cycle.
    * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
      - in
      - ``flt_pkg::conn_cmd_t``
-     - install, modify (resume), retrieve and abort, lowest priority, one at
-       a time
+     - install, modify (resume), retrieve and abort, one at a time
    * - ``cmd_rsp_valid_o``, ``cmd_rsp_o``
      - out
      - ``flt_pkg::conn_cmd_rsp_t``
@@ -146,11 +146,74 @@ appear in the same cycle.
 
 The three input ports use valid and ready. A held item must stay stable.
 Readies are low while the state clear runs and in the cycles that are not
-slots. ``other_ready_o`` is low while a commit is valid, and ``cmd_ready_o``
-is low while either of the others is valid or a command is still in the
-pipeline, so that the command's block can be held in one register. Order
-between the three ports is the order of acceptance, so a host command and a
+slots, and no ready depends on its own port's valid. In a slot the readies
+follow these rules, and at most one port takes an item.
+
+- ``commit_ready_o`` is high unless it is the lower ports' turn and a lower
+  port is waiting.
+- ``other_ready_o`` and ``cmd_ready_o`` are low while a commit is valid,
+  except in the lower ports' turn.
+- Each of the two is also low while the other lower port is waiting and comes
+  first in the rotation.
+- ``cmd_ready_o`` is low while a command is still in the pipeline, so that
+  the command's block can be held in one register. A command waits, for the
+  turn and the rotation, only from the cycle in which the previous
+  command's response appears.
+
+The lower ports are the other-event port and the command port, and the turn
+and the rotation are described under Fairness. Order between the three
+ports is the order of acceptance, so a host command or another event and a
 commit for the same connection can pass each other before the arbiter.
+
+Fairness
+--------
+
+Commits go first, but only for a limited run. The arbiter counts the commits
+it grants while a lower port is waiting. After two of them (``CommitRun``)
+it is the lower ports' turn, and the next slot goes to a waiting lower port.
+Every lower grant restarts the count. The lower ports take turns in a
+rotation, in which the port granted last goes behind the other. The first
+rotation after reset starts with the other-event port. With no commit valid,
+the lower ports share every slot in the same rotation.
+
+Under a commit backlog commits still take two slots in three, which is
+178 M events/s at 533 MHz against 149 M/s of 64-byte frames at line rate. A
+run of one would leave commits 133 M/s, so two is the shortest run that
+keeps line rate.
+
+A wait is counted in slots, from the first slot in which the item is valid
+(for a command, from the slot in which the previous command's response
+appears) up to the slot that accepts it, which is not counted. With K lower ports and a run of
+N commits, a lower port waits at most K(N + 1) - 1 slots, because each of the
+other lower ports is granted at most once ahead of it and each lower grant
+follows at most N commits. A source added later joins the rotation as one
+more lower port and raises that bound by N + 1 slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - port
+     - bound (slots)
+     - longest wait measured (slots)
+   * - commit
+     - 1
+     - 1
+   * - other events
+     - 5
+     - 5
+   * - commands
+     - 5
+     - 5
+
+``flt_conn_arb`` asserts both bounds in simulation. ``make test-conn`` also
+measures the wait of every accepted item from the ports in every run and
+fails a run in which a wait exceeds its bound. The figures above are the
+longest waits over all eleven runs. In the two fairness runs a commit is
+valid in every slot, and the other-event and command ports never run empty.
+Commits then took 19,999 of 29,998 slots (1/16 build, 20,000 commits) and
+9,999 of 14,998 (full build, 10,000 commits), a share of 0.667. The other
+port took 5,000 and 2,500 slots and the command port 4,999 and 2,499.
 
 State layout
 ------------
@@ -453,9 +516,15 @@ Double-bit errors go to lanes 1 to 7, so the generation stays readable.
    * - reset
      - three resets in random traffic, each with a commit valid in the first
        cycle after the release (expected DEC_STALE), then random traffic
+   * - fairness
+     - eight connections, a commit valid in every slot (10-byte and longer
+       segments, pure ACKs), the other port kept full of receive credits and
+       the command port of modify commands, commit share of at least two
+       slots in three and no slot without a commit
 
-``scripts/unit_test.sh dv/unit/conn`` runs nine runs on the 1/16 build
-(256 connections) and the full build (4,096). All nine pass. A random run of
+``scripts/unit_test.sh dv/unit/conn`` (``make test-conn``) runs eleven runs
+on the 1/16 build (256 connections) and the full build (4,096). All eleven
+pass. A random run of
 20,000 events forwards from distance two about 7,100 times and from distance
 four about 800 times, and each run fails if either count is zero.
 

@@ -81,6 +81,8 @@ module flt_conn #(
   logic        arb_cmd_ready;
 
   flt_conn_arb u_arb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
       .slot_i        (slot && !init_busy),
       .tick_i        (tick_i),
       .commit_valid_i(commit_valid_i),

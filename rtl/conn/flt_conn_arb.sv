@@ -1,5 +1,7 @@
-// Fixed-priority event arbiter in front of the connection pipeline.
+// Event arbiter of the connection pipeline, commits first with a bounded wait for the rest.
 module flt_conn_arb (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     input  logic                             slot_i,
     input  logic                      [31:0] tick_i,
     input  logic                             commit_valid_i,
@@ -17,16 +19,78 @@ module flt_conn_arb (
 
   import flt_pkg::*;
 
+  localparam int unsigned LowerPorts = 2;
+  localparam int unsigned OtherPort = 0;
+  localparam int unsigned CmdPort = 1;
+  localparam int unsigned CommitRun = 2;  // commit grants before a waiting lower port goes first
+  localparam int unsigned RunBits = $clog2(CommitRun + 1);
+
   flt_conn_pkg::conn_event_t commit_event;
   flt_conn_pkg::conn_event_t other_event;
   flt_conn_pkg::conn_event_t cmd_event;
 
-  // GRANTS
-  assign commit_ready_o = slot_i;
-  assign other_ready_o  = slot_i && !commit_valid_i;
-  assign cmd_ready_o    = slot_i && !commit_valid_i && !other_valid_i;
+  logic [LowerPorts-1:0] lower_valid;
+  logic [LowerPorts-1:0] lower_ahead;  // a valid port comes earlier in the rotation
+  logic [LowerPorts-1:0] lower_ready;
+  logic [LowerPorts-1:0] lower_grant;
+  logic [LowerPorts-1:0] lower_mask;  // ports after the last lower grant
+  logic [LowerPorts-1:0] next_mask;
+  logic lower_any;
+  logic lower_open;
+  logic lower_turn;
+  logic [RunBits-1:0] commit_run;
+  logic commit_grant;
 
-  assign issue_o = slot_i && (commit_valid_i || other_valid_i || cmd_valid_i);
+  // ROTATION AMONG THE LOWER PORTS
+  // Ports above the last grant come first, in index order, then the rest in index order.
+  assign lower_valid[OtherPort] = other_valid_i;
+  assign lower_valid[CmdPort]   = cmd_valid_i;
+
+  always_comb begin
+    for (int port = 0; port < LowerPorts; port++) begin
+      lower_ahead[port] = 1'b0;
+      for (int rival = 0; rival < LowerPorts; rival++) begin
+        if (rival != port && lower_valid[rival]) begin
+          if (lower_mask[port]) lower_ahead[port] |= lower_mask[rival] && rival < port;
+          else lower_ahead[port] |= lower_mask[rival] || rival < port;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < LowerPorts; port++) begin
+      next_mask[port] = 1'b0;
+      for (int below = 0; below < port; below++) next_mask[port] |= lower_grant[below];
+    end
+  end
+
+  // GRANTS
+  // A waiting lower port takes the slot after CommitRun commit grants, so commits keep two slots in
+  // three under any load.
+  assign lower_any      = |lower_valid;
+  assign lower_turn     = commit_run == RunBits'(CommitRun);
+  assign commit_ready_o = slot_i && !(lower_turn && lower_any);
+  assign lower_open     = slot_i && (!commit_valid_i || lower_turn);
+  assign lower_ready    = {LowerPorts{lower_open}} & ~lower_ahead;
+  assign lower_grant    = lower_ready & lower_valid;
+  assign commit_grant   = commit_valid_i && commit_ready_o;
+
+  assign other_ready_o  = lower_ready[OtherPort];
+  assign cmd_ready_o    = lower_ready[CmdPort];
+  assign issue_o        = commit_grant || (lower_any && lower_open);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_run <= '0;
+      lower_mask <= '1;
+    end else if (|lower_grant) begin
+      commit_run <= '0;
+      lower_mask <= next_mask;
+    end else if (commit_grant && lower_any && !lower_turn) begin
+      commit_run <= commit_run + 1'b1;
+    end
+  end
 
   // COMMIT EVENT
   always_comb begin
@@ -71,9 +135,60 @@ module flt_conn_arb (
   end
 
   always_comb begin
-    if (commit_valid_i) event_o = commit_event;
-    else if (other_valid_i) event_o = other_event;
+    if (commit_valid_i && !(lower_turn && lower_any)) event_o = commit_event;
+    else if (lower_valid[OtherPort] && !lower_ahead[OtherPort]) event_o = other_event;
     else event_o = cmd_event;
   end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  localparam int unsigned LowerWaitLimit = LowerPorts * (CommitRun + 1) - 1;
+
+  int unsigned commit_wait;
+  int unsigned lower_wait  [LowerPorts];
+
+  // Slots spent waiting, for the bound checks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_wait <= 0;
+      for (int port = 0; port < LowerPorts; port++) lower_wait[port] <= 0;
+    end else if (slot_i) begin
+      commit_wait <= commit_valid_i && !commit_grant ? commit_wait + 1 : 0;
+      for (int port = 0; port < LowerPorts; port++) begin
+        lower_wait[port] <= lower_valid[port] && !lower_grant[port] ? lower_wait[port] + 1 : 0;
+      end
+    end
+  end
+
+  a_one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> $onehot(
+      {commit_grant, lower_grant}
+  ))
+  else $error("flt_conn_arb: %b granted in one slot", {commit_grant, lower_grant});
+
+  a_work_conserving :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_i && (commit_valid_i || lower_any) |-> issue_o)
+  else $error("flt_conn_arb: slot left empty with a port valid");
+
+  a_no_grant_off_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !slot_i |-> !commit_ready_o && lower_ready == '0)
+  else $error("flt_conn_arb: ready outside a slot");
+
+  a_commit_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(commit_run) <= CommitRun)
+  else $error("flt_conn_arb: commit run %0d", commit_run);
+
+  a_commit_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_wait <= 1)
+  else $error("flt_conn_arb: commit waited %0d slots", commit_wait);
+
+  for (genvar port = 0; port < LowerPorts; port++) begin : g_wait
+    a_lower_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lower_wait[port] <= LowerWaitLimit)
+    else $error("flt_conn_arb: lower port %0d waited %0d slots", port, lower_wait[port]);
+  end
+`endif
 
 endmodule

@@ -131,6 +131,20 @@ module tb_conn #(
   int near_pairs;  // same connection two cycles after its previous event
   int far_pairs;  // same connection four cycles after
 
+  // Longest wait of each port in slots, against the bound of the fairness rules
+  localparam int CommitWaitBound = 1;
+  localparam int LowerWaitBound = 5;
+  int wait_bound[3] = '{CommitWaitBound, LowerWaitBound, LowerWaitBound};
+  string source_name[3] = '{"commit", "other", "command"};
+  bit waiting[3];
+  int unsigned wait_start[3];
+  int longest_wait[3];
+  bit cmd_busy;  // a command is in the pipeline until its response appears
+  bit saturated;  // all three ports kept full by the fairness test
+  int saturated_accepts[3];
+  int saturated_gaps;  // slots of the saturated window where no commit was valid
+  int unsigned last_saturated_accept;
+
   function automatic int id_of(request_t r);
     case (r.source)
       SRC_COMMIT: return int'(r.commit.conn.id);
@@ -143,6 +157,46 @@ module tb_conn #(
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, message);
   endfunction
+
+  // WAIT MEASUREMENT
+  // A command waits only from the cycle its predecessor's response appears.
+  always @(posedge clk) begin
+    bit valid[3];
+    bit accepted[3];
+    if (!rst_ni) begin
+      waiting  = '{default: 0};
+      cmd_busy = 0;
+    end else if (init_done) begin
+      valid = '{commit_valid, other_valid, cmd_valid && (!cmd_busy || rsp_valid)};
+      accepted = '{
+          commit_valid && commit_ready,
+          other_valid && other_ready,
+          cmd_valid && cmd_ready
+      };
+      for (int source = 0; source < 3; source++) begin
+        if (valid[source] && !waiting[source]) begin
+          waiting[source] = 1;
+          wait_start[source] = cycle;
+        end
+        if (accepted[source]) begin
+          if (!waiting[source])
+            fail($sformatf("%s accepted while not eligible", source_name[source]));
+          else if (int'((cycle - wait_start[source]) / 2) > longest_wait[source])
+            longest_wait[source] = int'((cycle - wait_start[source]) / 2);
+          waiting[source] = 0;
+          if (saturated) saturated_accepts[source]++;
+        end
+      end
+      if (rsp_valid) cmd_busy = 0;
+      if (accepted[2]) cmd_busy = 1;
+
+      if (saturated && (accepted[0] || accepted[1] || accepted[2])) begin
+        if (!commit_valid) saturated_gaps++;
+        if (last_saturated_accept != 0 && cycle - last_saturated_accept != 2) saturated_gaps++;
+        last_saturated_accept = cycle;
+      end
+    end
+  end
 
   // DRIVERS AND MODEL CLOCK
   always @(posedge clk) begin
@@ -600,6 +654,7 @@ module tb_conn #(
       "directed": test_directed();
       "random": test_random(random_events);
       "reset": test_reset();
+      "fairness": test_fairness(random_events);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_idle();
@@ -612,6 +667,19 @@ module tb_conn #(
         outcome_count[DEC_STALE], outcome_count[DEC_QUARANTINE], outcome_count[DEC_STOPPED],
         outcome_count[DEC_ROLLBACK], outcome_count[DEC_CREDIT]);
     $display("same connection at distance 2: %0d, at distance 4: %0d", near_pairs, far_pairs);
+    $display("longest wait in slots: commit %0d other %0d command %0d (bounds %0d, %0d, %0d)",
+             longest_wait[0], longest_wait[1], longest_wait[2], wait_bound[0], wait_bound[1],
+             wait_bound[2]);
+    for (int source = 0; source < 3; source++) begin
+      if (longest_wait[source] > wait_bound[source]) begin
+        fail($sformatf(
+             "%s waited %0d slots, bound %0d",
+             source_name[source],
+             longest_wait[source],
+             wait_bound[source]
+             ));
+      end
+    end
     if (near_pairs == 0 || far_pairs == 0) fail("no back-to-back events on one connection");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -316,3 +316,66 @@
     end
     test_random(600);
   endtask
+
+  // FAIRNESS UNDER A COMMIT BACKLOG
+  // A commit is valid in every slot, with the other port and the command port never empty.
+  task automatic test_fairness(int events);
+    int ids[$];
+    int id;
+    int hot;
+    int pick;
+    int slots;
+    real share;
+
+    while (ids.size() < 8) begin
+      id = $urandom_range(Depth - 1);
+      if (!(id inside {ids})) begin
+        ids.push_back(id);
+        install(id, $urandom_range(3) != 0);
+      end
+    end
+    wait_idle();
+    foreach (ids[i]) resync(ids[i]);
+    hot = ids[0];
+    gap_percent = 0;
+    credit_percent = 6;
+
+    // fill all three ports before the window opens
+    repeat (4) send_data(hot, 10);
+    send_other(EV_CREDIT, hot, peers[hot].next_seq);
+    send_cmd(CMD_MODIFY, ids[1], '0, 0);
+    send_cmd(CMD_MODIFY, ids[2], '0, 0);
+    repeat (2) @(posedge clk);
+    saturated = 1;
+
+    for (int n = 0; n < events;) begin
+      while (commit_queue.size() > 3 && other_queue.size() > 1 && cmd_queue.size() > 1)
+        @(posedge clk);
+      if (commit_queue.size() <= 3) begin
+        id = $urandom_range(99) < 40 ? hot : ids[$urandom_range(ids.size() - 1)];
+        hot = id;
+        pick = $urandom_range(9);
+        if (pick < 6) send_data(id, 10, $urandom_range(9) == 0);
+        else if (pick < 8) send_data(id, $urandom_range(1, 1460));
+        else send_pure_ack(id, $urandom_range(1, 3000));
+        n++;
+      end
+      if (other_queue.size() <= 1) begin
+        id = ids[$urandom_range(ids.size() - 1)];
+        send_other(EV_CREDIT, id, peers[id].next_seq + 32'($urandom_range(5000)));
+      end
+      if (cmd_queue.size() <= 1) send_cmd(CMD_MODIFY, ids[$urandom_range(ids.size() - 1)], '0, 0);
+    end
+    saturated = 0;
+
+    slots = saturated_accepts[0] + saturated_accepts[1] + saturated_accepts[2];
+    share = real'(saturated_accepts[0]) / real'(slots);
+    $display("saturated window: %0d slots, commit %0d other %0d command %0d, commit share %.3f",
+             slots, saturated_accepts[0], saturated_accepts[1], saturated_accepts[2], share);
+    if (saturated_gaps != 0) begin
+      fail($sformatf("%0d slots of the window without a commit", saturated_gaps));
+    end
+    if (share < 149.0 / 266.0) fail("commits fell below 149 M of 266 M events/s");
+    if (share < 2.0 / 3.0 - 0.005) fail("commits took fewer than two slots in three");
+    if (saturated_accepts[1] == 0 || saturated_accepts[2] == 0) fail("a lower port was starved");
+  endtask

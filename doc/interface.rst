@@ -681,7 +681,9 @@ Receive completion
 ~~~~~~~~~~~~~~~~~~
 
 A receive completion reports that the connection's confirmed pointer has advanced, that snd_una has
-advanced, that a digest range has finished, or that placement stopped on an error. Every byte below the
+advanced, that a digest range has finished, or that placement stopped on an error. Completions of one
+connection may be merged and carry the newest values. A range posted with its first byte already placed, or
+ending at or below the confirmed sequence, is reported with DIGEST_LATE and its digest has no meaning. Every byte below the
 confirmed sequence is in the ring exactly as the peer sent it, and no byte of a frame that failed a check is
 below it.
 
@@ -915,3 +917,9 @@ Where requests meet
      - The port is part of the tuple, so the frames belong to different connections.
    * - counter read and counter increment in one cycle
      - The read returns the value before the increment.
+   * - an in-order segment and a full placement queue
+     - The segment is not placed, rcv_nxt returns to its first byte and the peer's retransmission is
+       placed. Earlier segments are unaffected.
+   * - a delayed ACK request
+     - It leaves no later than 8 times the connection count cycles, plus 66 cycles for every other due ACK,
+       after the confirmed sequence reaches it, and never acknowledges past the confirmed sequence.

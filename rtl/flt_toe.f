@@ -8,5 +8,6 @@ rtl/rx/flt_rx_dispatch.sv
 -f rtl/axi/flt_axi.f
 -f rtl/tx/flt_ackgen.f
 -f rtl/tx/flt_egress.f
-rtl/top/flt_ctrl_regs.sv
+-f rtl/place/flt_place.f
+-f rtl/top/flt_ctrl.f
 rtl/top/flt_toe.sv

@@ -10,89 +10,687 @@ module flt_place
     parameter type ctx_cmd_t = flt_pkg::place_ctx_cmd_t,
     parameter type ctx_rsp_t = flt_pkg::place_ctx_rsp_t
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    output logic                               init_done_o,
-    input  logic                               tick_i,           // one pulse per timer tick
+    input logic clk_i,
+    input logic rst_ni,
+    output logic init_done_o,
+    input logic tick_i,  // one pulse per timer tick
     // configuration
-    input  ring_cfg_t                          rc_ring_i,
-    input  ring_cfg_t                          ex_ring_i,
-    input  ring_cfg_t                          pr_ring_i,
-    input  logic             [           31:0] rc_cons_i,
-    input  logic             [           31:0] ex_prod_i,
-    input  logic             [           31:0] pr_prod_i,
-    output logic             [           31:0] rc_prod_o,
-    output logic             [           31:0] ex_cons_o,
-    output logic             [           31:0] pr_cons_o,
-    input  logic             [           15:0] irq_mod_count_i,
-    input  logic             [           15:0] irq_mod_time_i,
+    input ring_cfg_t rc_ring_i,
+    input ring_cfg_t ex_ring_i,
+    input ring_cfg_t pr_ring_i,
+    input logic [31:0] rc_cons_i,
+    input logic [31:0] ex_prod_i,
+    input logic [31:0] pr_prod_i,
+    output logic [31:0] rc_prod_o,
+    output logic [31:0] ex_cons_o,
+    output logic [31:0] pr_cons_o,
+    input logic [15:0] irq_mod_count_i,
+    input logic [15:0] irq_mod_time_i,
     // header phase, from dispatch; a frame not taken is not speculated
-    input  logic                               spec_valid_i,
-    input  spec_t                              spec_i,
+    input logic spec_valid_i,
+    input spec_t spec_i,
     // ingress writer progress
-    input  logic                               progress_valid_i,
-    input  buf_progress_t                      progress_i,
+    input logic progress_valid_i,
+    input buf_progress_t progress_i,
     // connection pipeline outputs, one event's worth every two cycles, no ready
-    input  logic                               dec_valid_i,
-    input  dec_t                               dec_i,
-    input  logic                               buf_valid_i,
-    input  conn_buf_t                          buf_i,
-    input  logic                               ack_valid_i,
-    input  ack_t                               ack_i,
-    input  logic                               exc_valid_i,
-    input  exc_t                               exc_i,
-    output logic                               exc_credit_o,
+    input logic dec_valid_i,
+    input dec_t dec_i,
+    input logic buf_valid_i,
+    input conn_buf_t buf_i,
+    input logic ack_valid_i,
+    input ack_t ack_i,
+    input logic exc_valid_i,
+    input exc_t exc_i,
+    output logic exc_credit_o,
     // placement failures and receive credits towards the connection pipeline
-    output logic                               other_valid_o,
-    input  logic                               other_ready_i,
-    output conn_other_t                        other_o,
+    output logic other_valid_o,
+    input logic other_ready_i,
+    output conn_other_t other_o,
     // receive credit doorbells
-    input  logic                               credit_valid_i,
-    output logic                               credit_ready_o,
-    input  doorbell_t                          credit_i,
+    input logic credit_valid_i,
+    output logic credit_ready_o,
+    input doorbell_t credit_i,
     // pass-through frames from dispatch; a frame finding ready low is dropped
-    input  logic                               pass_valid_i,
-    output logic                               pass_ready_o,
-    input  pass_frame_t                        pass_i,
+    input logic pass_valid_i,
+    output logic pass_ready_o,
+    input pass_frame_t pass_i,
     // context commands from the command queue
-    input  logic                               ctx_valid_i,
-    output logic                               ctx_ready_o,
-    input  ctx_cmd_t                           ctx_i,
-    output logic                               ctx_done_o,
-    output ctx_rsp_t                           ctx_rsp_o,
+    input logic ctx_valid_i,
+    output logic ctx_ready_o,
+    input ctx_cmd_t ctx_i,
+    output logic ctx_done_o,
+    output ctx_rsp_t ctx_rsp_o,
     // released ACKs
-    output logic                               ack_valid_o,
-    input  logic                               ack_ready_i,
-    output ack_t                               ack_o,
+    output logic ack_valid_o,
+    input logic ack_ready_i,
+    output ack_t ack_o,
     // segment buffer reads and frees
-    output logic                               rd_req_valid_o,
-    input  logic                               rd_req_ready_i,
-    output buf_read_req_t                      rd_req_o,
-    input  logic                               rd_rsp_valid_i,
-    output logic                               rd_rsp_ready_o,
-    input  buf_read_rsp_t                      rd_rsp_i,
-    output logic                               free_valid_o,
-    input  logic                               free_ready_i,
-    output buf_desc_req_t                      free_o,
+    output logic rd_req_valid_o,
+    input logic rd_req_ready_i,
+    output buf_read_req_t rd_req_o,
+    input logic rd_rsp_valid_i,
+    output logic rd_rsp_ready_o,
+    input buf_read_rsp_t rd_rsp_i,
+    output logic free_valid_o,
+    input logic free_ready_i,
+    output buf_desc_req_t free_o,
     // AXI write clients: 0 ring data, 1 records and frames
-    output logic             [            1:0] wr_req_valid_o,
-    input  logic             [            1:0] wr_req_ready_i,
-    output axi_wr_req_t                        wr_req_o       [2],
-    output logic             [            1:0] wr_beat_valid_o,
-    input  logic             [            1:0] wr_beat_ready_i,
-    output axi_wr_beat_t                       wr_beat_o      [2],
-    input  logic             [            1:0] wr_rsp_valid_i,
-    input  axi_wr_rsp_t                        wr_rsp_i,
+    output logic [1:0] wr_req_valid_o,
+    input logic [1:0] wr_req_ready_i,
+    output axi_wr_req_t wr_req_o[2],
+    output logic [1:0] wr_beat_valid_o,
+    input logic [1:0] wr_beat_ready_i,
+    output axi_wr_beat_t wr_beat_o[2],
+    input logic [1:0] wr_rsp_valid_i,
+    input axi_wr_rsp_t wr_rsp_i,
     // AXI read client: ring entries of the exception and pass-through rings
-    output logic                               rd_axi_valid_o,
-    input  logic                               rd_axi_ready_i,
-    output axi_rd_req_t                        rd_axi_o,
-    input  logic                               rd_axi_rsp_valid_i,
-    input  axi_rd_rsp_t                        rd_axi_rsp_i,
+    output logic rd_axi_valid_o,
+    input logic rd_axi_ready_i,
+    output axi_rd_req_t rd_axi_o,
+    input logic rd_axi_rsp_valid_i,
+    input axi_rd_rsp_t rd_axi_rsp_i,
     // events
-    output logic             [IrqSources-1:0]  irq_event_o,      // RX_COMPLETION, EXCEPTION, PASS_RX
-    output logic             [ ErrCauses-1:0]  err_event_o,      // EXC_AXI, PASS_RX_AXI, COMPLETION_AXI
-    output logic                               stale_o
+    output logic [IrqSources-1:0] irq_event_o,  // RX_COMPLETION, EXCEPTION, PASS_RX
+    output logic [ErrCauses-1:0] err_event_o,  // EXC_AXI, PASS_RX_AXI, COMPLETION_AXI
+    output logic stale_o
 );
+
+
+  import flt_place_pkg::*;
+
+  localparam int unsigned AddrBits = $clog2(CFG.conn_count);
+  localparam int unsigned OtherDepth = 4;
+  localparam int unsigned IssueCountBits = $clog2(IssueDepth + 1);
+  localparam int unsigned HostTagBit = BufReadTagBits - 1;
+
+  // INIT
+  logic front_init_done;
+  logic confirm_init_done;
+
+  assign init_done_o = front_init_done && confirm_init_done;
+
+  // TABLES
+  logic                       job_free_valid;
+  job_id_t                    job_free_id;
+  logic        [   JobBits:0] job_free_count;
+  logic                       create_valid;
+  job_status_t                create_job;
+  logic                       commit_valid;
+  job_id_t                    commit_job;
+  logic                       cancel_valid;
+  conn_id_t                   cancel_conn;
+  logic                       kill_valid;
+  conn_id_t                   kill_conn;
+  logic                       kill_stale;
+  logic                       issued_valid;
+  job_id_t                    issued_job;
+  logic                       entry_free_valid;
+  entry_id_t                  entry_free_id;
+  logic                       alloc_valid;
+  entry_t                     alloc_entry;
+  logic                       release_entry_valid;
+  entry_id_t                  release_entry_id;
+  logic                       record_valid;
+  entry_id_t                  record_id;
+  entry_t                     record_entry;
+  logic                       sync_valid;
+  job_id_t                    sync_job;
+  logic                       fail_valid;
+  conn_id_t                   fail_conn;
+  job_status_t [JobSlots-1:0] jobs;
+  entry_t      [ Entries-1:0] entries;
+  buf_num_t                   busy_buffer;
+  logic                       busy;
+  conn_id_t                   drained_conn;
+  logic                       drained;
+
+  flt_place_table u_table (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_free_valid_o  (job_free_valid),
+      .job_free_id_o     (job_free_id),
+      .job_free_count_o  (job_free_count),
+      .create_valid_i    (create_valid),
+      .create_i          (create_job),
+      .commit_valid_i    (commit_valid),
+      .commit_job_i      (commit_job),
+      .cancel_valid_i    (cancel_valid),
+      .cancel_conn_i     (cancel_conn),
+      .kill_valid_i      (kill_valid),
+      .kill_conn_i       (kill_conn),
+      .kill_stale_i      (kill_stale),
+      .issued_valid_i    (issued_valid),
+      .issued_job_i      (issued_job),
+      .entry_free_valid_o(entry_free_valid),
+      .entry_free_id_o   (entry_free_id),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_i           (alloc_entry),
+      .release_valid_i   (release_entry_valid),
+      .release_id_i      (release_entry_id),
+      .record_valid_i    (record_valid),
+      .record_id_i       (record_id),
+      .record_i          (record_entry),
+      .sync_valid_i      (sync_valid),
+      .sync_job_i        (sync_job),
+      .fail_valid_i      (fail_valid),
+      .fail_conn_i       (fail_conn),
+      .jobs_o            (jobs),
+      .entries_o         (entries),
+      .busy_buffer_i     (busy_buffer),
+      .busy_o            (busy),
+      .drained_conn_i    (drained_conn),
+      .drained_o         (drained)
+  );
+
+  // FRONT
+  logic                             notice_valid;
+  logic                             notice_ready;
+  notice_t                          notice;
+  logic                             issue_valid;
+  job_issue_t                       issue_job;
+  logic        [IssueCountBits-1:0] issue_count;
+  logic                             msg_valid;
+  message_t                         msg;
+  ack_t                             msg_ack;
+  logic                             front_other_valid;
+  conn_other_t                      front_other;
+  logic                             other_room;
+  logic                             release_valid;
+  buf_num_t                         release_buffer;
+  logic                             front_stale;
+  logic                             ctx_busy;
+  logic                             ctx_accept;
+
+  flt_place_front #(
+      .CFG      (CFG),
+      .spec_t   (spec_t),
+      .dec_t    (dec_t),
+      .ack_t    (ack_t),
+      .ctx_cmd_t(ctx_cmd_t)
+  ) u_front (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_o     (front_init_done),
+      .spec_valid_i    (spec_valid_i && init_done_o),
+      .spec_i          (spec_i),
+      .dec_valid_i     (dec_valid_i),
+      .dec_i           (dec_i),
+      .buf_valid_i     (buf_valid_i),
+      .buf_i           (buf_i),
+      .ack_valid_i     (ack_valid_i),
+      .ack_i           (ack_i),
+      .notice_valid_i  (notice_valid),
+      .notice_ready_o  (notice_ready),
+      .notice_i        (notice),
+      .credit_valid_i  (credit_valid_i && init_done_o),
+      .credit_ready_o  (credit_ready_o),
+      .credit_i        (credit_i),
+      .ctx_valid_i     (ctx_valid_i && !ctx_busy && init_done_o),
+      .ctx_ready_o     (ctx_accept),
+      .ctx_i           (ctx_i),
+      .job_free_valid_i(job_free_valid),
+      .job_free_id_i   (job_free_id),
+      .job_free_count_i(job_free_count),
+      .jobs_i          (jobs),
+      .create_valid_o  (create_valid),
+      .create_o        (create_job),
+      .commit_valid_o  (commit_valid),
+      .commit_job_o    (commit_job),
+      .cancel_valid_o  (cancel_valid),
+      .cancel_conn_o   (cancel_conn),
+      .kill_valid_o    (kill_valid),
+      .kill_conn_o     (kill_conn),
+      .kill_stale_o    (kill_stale),
+      .issue_valid_o   (issue_valid),
+      .issue_o         (issue_job),
+      .issue_count_i   (issue_count),
+      .msg_valid_o     (msg_valid),
+      .msg_o           (msg),
+      .msg_ack_o       (msg_ack),
+      .other_valid_o   (front_other_valid),
+      .other_o         (front_other),
+      .other_room_i    (other_room),
+      .release_valid_o (release_valid),
+      .release_buffer_o(release_buffer),
+      .stale_o         (front_stale)
+  );
+
+  assign ctx_ready_o = ctx_accept;
+
+  // ISSUER
+  logic                         burst_valid;
+  logic                         burst_ready;
+  place_burst_t                 burst;
+  logic          [AddrBits-1:0] point_addr;
+  digest_point_t                point;
+
+  flt_place_issue #(
+      .CFG(CFG)
+  ) u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .issue_valid_i     (issue_valid),
+      .issue_i           (issue_job),
+      .issue_count_o     (issue_count),
+      .jobs_i            (jobs),
+      .issued_valid_o    (issued_valid),
+      .issued_job_o      (issued_job),
+      .entry_free_valid_i(entry_free_valid),
+      .entry_free_id_i   (entry_free_id),
+      .alloc_valid_o     (alloc_valid),
+      .alloc_o           (alloc_entry),
+      .cancel_valid_i    (cancel_valid),
+      .cancel_conn_i     (cancel_conn),
+      .kill_valid_i      (kill_valid),
+      .kill_conn_i       (kill_conn),
+      .fail_valid_i      (fail_valid),
+      .fail_conn_i       (fail_conn),
+      .point_addr_o      (point_addr),
+      .point_i           (point),
+      .burst_valid_o     (burst_valid),
+      .burst_ready_i     (burst_ready),
+      .burst_o           (burst)
+  );
+
+  // DATA MOVER
+  logic             burst_rsp_valid;
+  place_burst_rsp_t burst_rsp;
+  logic             move_rd_valid;
+  logic             move_rd_ready;
+  buf_read_req_t    move_rd;
+  logic             move_rsp_valid;
+  logic             move_rsp_ready;
+
+  flt_place_move #(
+      .CFG(CFG)
+  ) u_move (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .progress_valid_i(progress_valid_i),
+      .progress_i      (progress_i),
+      .burst_valid_i   (burst_valid),
+      .burst_ready_o   (burst_ready),
+      .burst_i         (burst),
+      .rsp_valid_o     (burst_rsp_valid),
+      .rsp_o           (burst_rsp),
+      .rd_req_valid_o  (move_rd_valid),
+      .rd_req_ready_i  (move_rd_ready),
+      .rd_req_o        (move_rd),
+      .rd_rsp_valid_i  (move_rsp_valid),
+      .rd_rsp_ready_o  (move_rsp_ready),
+      .rd_rsp_i        (rd_rsp_i),
+      .wr_req_valid_o  (wr_req_valid_o[0]),
+      .wr_req_ready_i  (wr_req_ready_i[0]),
+      .wr_req_o        (wr_req_o[0]),
+      .wr_beat_valid_o (wr_beat_valid_o[0]),
+      .wr_beat_ready_i (wr_beat_ready_i[0]),
+      .wr_beat_o       (wr_beat_o[0]),
+      .wr_rsp_valid_i  (wr_rsp_valid_i[0]),
+      .wr_rsp_i        (wr_rsp_i)
+  );
+
+  // CONFIRM
+  logic     cmpl_valid;
+  logic     cmpl_ready;
+  rx_cmpl_t cmpl;
+  logic     ctx_confirm_done;
+  seq_t     ctx_confirmed;
+  logic     confirm_stale;
+
+  flt_place_confirm #(
+      .CFG  (CFG),
+      .ack_t(ack_t)
+  ) u_confirm (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (confirm_init_done),
+      .rsp_valid_i    (burst_rsp_valid),
+      .rsp_i          (burst_rsp),
+      .msg_valid_i    (msg_valid),
+      .msg_i          (msg),
+      .msg_ack_i      (msg_ack),
+      .entries_i      (entries),
+      .release_valid_o(release_entry_valid),
+      .release_id_o   (release_entry_id),
+      .record_valid_o (record_valid),
+      .record_id_o    (record_id),
+      .record_o       (record_entry),
+      .sync_valid_o   (sync_valid),
+      .sync_job_o     (sync_job),
+      .fail_valid_o   (fail_valid),
+      .fail_conn_o    (fail_conn),
+      .notice_valid_o (notice_valid),
+      .notice_ready_i (notice_ready),
+      .notice_o       (notice),
+      .ack_valid_o    (ack_valid_o),
+      .ack_ready_i    (ack_ready_i),
+      .ack_o          (ack_o),
+      .cmpl_valid_o   (cmpl_valid),
+      .cmpl_ready_i   (cmpl_ready),
+      .cmpl_o         (cmpl),
+      .ctx_done_o     (ctx_confirm_done),
+      .ctx_confirmed_o(ctx_confirmed),
+      .point_addr_i   (point_addr),
+      .point_o        (point),
+      .stale_o        (confirm_stale)
+  );
+
+  // HOST QUEUES
+  logic          host_rd_valid;
+  logic          host_rd_ready;
+  buf_read_req_t host_rd;
+  logic          host_rsp_valid;
+  logic          host_rsp_ready;
+  buf_read_rsp_t host_rsp;
+  logic          host_free_valid;
+  logic          host_free_ready;
+  buf_desc_req_t host_free;
+
+  assign host_rsp = '{
+          data: rd_rsp_i.data,
+          corrected: rd_rsp_i.corrected,
+          uncorrectable: rd_rsp_i.uncorrectable,
+          tag: rd_rsp_i.tag & ~(BufReadTagBits'(1) << HostTagBit)
+      };
+
+  flt_place_host #(
+      .CFG  (CFG),
+      .exc_t(exc_t)
+  ) u_host (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tick_i            (tick_i),
+      .rc_ring_i         (rc_ring_i),
+      .ex_ring_i         (ex_ring_i),
+      .pr_ring_i         (pr_ring_i),
+      .rc_cons_i         (rc_cons_i),
+      .ex_prod_i         (ex_prod_i),
+      .pr_prod_i         (pr_prod_i),
+      .rc_prod_o         (rc_prod_o),
+      .ex_cons_o         (ex_cons_o),
+      .pr_cons_o         (pr_cons_o),
+      .irq_mod_count_i   (irq_mod_count_i),
+      .irq_mod_time_i    (irq_mod_time_i),
+      .exc_valid_i       (exc_valid_i),
+      .exc_i             (exc_i),
+      .exc_credit_o      (exc_credit_o),
+      .pass_valid_i      (pass_valid_i),
+      .pass_ready_o      (pass_ready_o),
+      .pass_i            (pass_i),
+      .cmpl_valid_i      (cmpl_valid),
+      .cmpl_ready_o      (cmpl_ready),
+      .cmpl_i            (cmpl),
+      .rd_req_valid_o    (host_rd_valid),
+      .rd_req_ready_i    (host_rd_ready),
+      .rd_req_o          (host_rd),
+      .rd_rsp_valid_i    (host_rsp_valid),
+      .rd_rsp_ready_o    (host_rsp_ready),
+      .rd_rsp_i          (host_rsp),
+      .free_valid_o      (host_free_valid),
+      .free_ready_i      (host_free_ready),
+      .free_o            (host_free),
+      .wr_req_valid_o    (wr_req_valid_o[1]),
+      .wr_req_ready_i    (wr_req_ready_i[1]),
+      .wr_req_o          (wr_req_o[1]),
+      .wr_beat_valid_o   (wr_beat_valid_o[1]),
+      .wr_beat_ready_i   (wr_beat_ready_i[1]),
+      .wr_beat_o         (wr_beat_o[1]),
+      .wr_rsp_valid_i    (wr_rsp_valid_i[1]),
+      .wr_rsp_i          (wr_rsp_i),
+      .rd_axi_valid_o    (rd_axi_valid_o),
+      .rd_axi_ready_i    (rd_axi_ready_i),
+      .rd_axi_o          (rd_axi_o),
+      .rd_axi_rsp_valid_i(rd_axi_rsp_valid_i),
+      .rd_axi_rsp_i      (rd_axi_rsp_i),
+      .irq_event_o       (irq_event_o),
+      .err_event_o       (err_event_o)
+  );
+
+  // BUFFER READ PORT
+  // The two readers alternate when both wait, and a request that is not taken keeps its grant.
+  logic read_host;
+  logic read_host_held;
+  logic read_last_host;
+
+  always_comb begin
+    if (read_host_held) read_host = 1'b1;
+    else if (move_rd_valid && host_rd_valid) read_host = !read_last_host;
+    else read_host = host_rd_valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_host_held <= 1'b0;
+      read_last_host <= 1'b0;
+    end else begin
+      read_host_held <= read_host && host_rd_valid && !rd_req_ready_i;
+      if (rd_req_valid_o && rd_req_ready_i) read_last_host <= read_host;
+    end
+  end
+
+  logic read_mover_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_mover_held <= 1'b0;
+    else read_mover_held <= !read_host && move_rd_valid && !rd_req_ready_i;
+  end
+
+  logic read_pick_host;
+
+  assign read_pick_host = read_mover_held ? 1'b0 : read_host;
+  assign rd_req_valid_o = read_pick_host ? host_rd_valid : move_rd_valid;
+  assign move_rd_ready  = !read_pick_host && rd_req_ready_i;
+  assign host_rd_ready  = read_pick_host && rd_req_ready_i;
+
+  always_comb begin
+    rd_req_o = read_pick_host ? host_rd : move_rd;
+    rd_req_o.tag[HostTagBit] = read_pick_host;
+  end
+
+  assign move_rsp_valid = rd_rsp_valid_i && !rd_rsp_i.tag[HostTagBit];
+  assign host_rsp_valid = rd_rsp_valid_i && rd_rsp_i.tag[HostTagBit];
+  assign rd_rsp_ready_o = rd_rsp_i.tag[HostTagBit] ? host_rsp_ready : move_rsp_ready;
+
+  // BUFFER RELEASE
+  // Each buffer waits here after its decision until no job reads it. The queue holds every buffer
+  // at most once, so it cannot overflow.
+  logic     release_q_valid;
+  logic     release_q_ready;
+  logic     release_in_ready;
+  buf_num_t release_q;
+  logic     own_free_valid;
+
+  flt_fifo #(
+      .T    (buf_num_t),
+      .DEPTH(CFG.buf_count)
+  ) u_release_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (release_valid),
+      .in_ready_o (release_in_ready),
+      .in_data_i  (release_buffer),
+      .out_valid_o(release_q_valid),
+      .out_ready_i(release_q_ready),
+      .out_data_o (release_q),
+      .count_o    ()
+  );
+
+  assign busy_buffer = release_q;
+  assign own_free_valid = release_q_valid && !busy;
+
+  logic free_host;
+  logic free_host_held;
+  logic free_own_held;
+  logic free_last_host;
+
+  always_comb begin
+    if (free_host_held) free_host = 1'b1;
+    else if (free_own_held) free_host = 1'b0;
+    else if (own_free_valid && host_free_valid) free_host = !free_last_host;
+    else free_host = host_free_valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_host_held <= 1'b0;
+      free_own_held  <= 1'b0;
+      free_last_host <= 1'b0;
+    end else begin
+      free_host_held <= free_host && host_free_valid && !free_ready_i;
+      free_own_held  <= !free_host && own_free_valid && !free_ready_i;
+      if (free_valid_o && free_ready_i) free_last_host <= free_host;
+    end
+  end
+
+  assign free_valid_o = free_host ? host_free_valid : own_free_valid;
+  assign host_free_ready = free_host && free_ready_i;
+  assign release_q_ready = !free_host && own_free_valid && free_ready_i;
+
+  always_comb begin
+    if (free_host) begin
+      free_o = host_free;
+    end else begin
+      free_o = '0;
+      free_o.op = DESC_FREE;
+      free_o.num = release_q;
+      free_o.expected = '{kind: OWN_INFLIGHT, id: '0, gen: '0};
+    end
+  end
+
+  // EVENTS TOWARDS THE CONNECTION PIPELINE
+  logic [$clog2(OtherDepth+1)-1:0] other_count;
+  logic                            other_in_ready;
+
+  flt_fifo #(
+      .T    (conn_other_t),
+      .DEPTH(OtherDepth)
+  ) u_other_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (front_other_valid),
+      .in_ready_o (other_in_ready),
+      .in_data_i  (front_other),
+      .out_valid_o(other_valid_o),
+      .out_ready_i(other_ready_i),
+      .out_data_o (other_o),
+      .count_o    (other_count)
+  );
+
+  assign other_room = 32'(other_count) + 2 <= OtherDepth;
+
+  // CONTEXT COMMANDS
+  // A remove completes once every write of the old generation has answered and every completion
+  // already handed to the host queues is in the ring.
+  typedef enum logic [1:0] {
+    CTX_IDLE    = 2'd0,
+    CTX_CONFIRM = 2'd1,
+    CTX_DRAIN   = 2'd2
+  } ctx_state_e;
+
+  ctx_state_e  ctx_state;
+  ctx_rsp_t    ctx_rsp;
+  logic [31:0] cmpl_handed;
+
+  // Completions handed to the host queues, compared with the records written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cmpl_handed <= '0;
+    else if (cmpl_valid && cmpl_ready) cmpl_handed <= cmpl_handed + 1'b1;
+  end
+
+  assign ctx_busy = ctx_state != CTX_IDLE;
+  assign drained_conn = ctx_rsp.id;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_state  <= CTX_IDLE;
+      ctx_done_o <= 1'b0;
+    end else begin
+      ctx_done_o <= 1'b0;
+      unique case (ctx_state)
+        CTX_IDLE: if (ctx_accept) ctx_state <= CTX_CONFIRM;
+        CTX_CONFIRM: begin
+          if (ctx_confirm_done) begin
+            if (ctx_rsp.op == PCTX_REMOVE) begin
+              ctx_state <= CTX_DRAIN;
+            end else begin
+              ctx_state  <= CTX_IDLE;
+              ctx_done_o <= 1'b1;
+            end
+          end
+        end
+        default: begin
+          if (drained && !cmpl_valid && cmpl_handed == rc_prod_o) begin
+            ctx_state  <= CTX_IDLE;
+            ctx_done_o <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctx_accept) begin
+      ctx_rsp.op <= ctx_i.op;
+      ctx_rsp.id <= ctx_i.conn.id;
+    end
+    if (ctx_confirm_done) ctx_rsp.confirmed <= ctx_confirmed;
+  end
+
+  assign ctx_rsp_o = ctx_rsp;
+
+  // STALE WORK
+  // Both stages may drop stale work in one cycle, so the pulses are counted out one a cycle.
+  logic [1:0] stale_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_count <= '0;
+    end else begin
+      stale_count <= stale_count + 2'(front_stale) + 2'(confirm_stale) - 2'(stale_count != '0);
+    end
+  end
+
+  assign stale_o = stale_count != '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_release_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid |-> release_in_ready);
+
+  a_other_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) front_other_valid |-> other_in_ready);
+
+  a_other_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      other_valid_o && !other_ready_i |=> other_valid_o && $stable(
+      other_o
+  ));
+
+  a_ack_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(
+      ack_o
+  ));
+
+  a_free_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_o && !free_ready_i |=> free_valid_o && $stable(
+      free_o
+  ));
+
+  a_read_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ));
+
+  a_host_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_rd_valid |-> !host_rd.tag[HostTagBit] && !move_rd.tag[HostTagBit]);
+
+  a_no_ready_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !init_done_o |-> !ctx_ready_o && !credit_ready_o);
+`endif
 
 endmodule

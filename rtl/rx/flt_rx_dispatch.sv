@@ -9,44 +9,51 @@ module flt_rx_dispatch
     localparam int unsigned Ports = CFG.num_ports,
     localparam int unsigned PortBits = (Ports > 1) ? $clog2(Ports) : 1
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // parsers, one stream pair per port
-    input  logic         [Ports-1:0]            hdr_valid_i,
-    output logic         [Ports-1:0]            hdr_ready_o,
-    input  hdr_desc_t    [Ports-1:0]            hdr_i,
-    input  logic         [Ports-1:0]            verdict_valid_i,
-    output logic         [Ports-1:0]            verdict_ready_o,
-    input  verdict_t     [Ports-1:0]            verdict_i,
-    // buffer writer results, in order per port
-    input  logic                                result_valid_i,
-    input  alloc_result_t                       result_i,
-    input  port_t                               result_port_i,
+    input  logic          [         Ports-1:0] hdr_valid_i,
+    output logic          [         Ports-1:0] hdr_ready_o,
+    input  hdr_desc_t     [         Ports-1:0] hdr_i,
+    input  logic          [         Ports-1:0] verdict_valid_i,
+    output logic          [         Ports-1:0] verdict_ready_o,
+    input  verdict_t      [         Ports-1:0] verdict_i,
+    // buffer writer starts and results, in order per port
+    input  logic                               start_valid_i,
+    input  buf_ref_t                           start_i,
+    input  port_t                              start_port_i,
+    input  logic                               result_valid_i,
+    input  alloc_result_t                      result_i,
+    input  port_t                              result_port_i,
     // connection lookup
-    output logic                                lookup_valid_o,
-    input  logic                                lookup_ready_i,
-    output lookup_req_t                         lookup_o,
-    input  logic                                lookup_resp_valid_i,
-    output logic                                lookup_resp_ready_o,
-    input  lookup_resp_t                        lookup_resp_i,
+    output logic                               lookup_valid_o,
+    input  logic                               lookup_ready_i,
+    output lookup_req_t                        lookup_o,
+    input  logic                               lookup_resp_valid_i,
+    output logic                               lookup_resp_ready_o,
+    input  lookup_resp_t                       lookup_resp_i,
+    // header-phase events for speculative placement, no ready
+    output logic                               spec_valid_o,
+    output place_spec_t                        spec_o,
     // commit events for offloaded connections
-    output logic                                commit_valid_o,
-    input  logic                                commit_ready_i,
-    output commit_event_t                       commit_o,
+    output logic                               commit_valid_o,
+    input  logic                               commit_ready_i,
+    output commit_event_t                      commit_o,
     // pass-through frames; a frame finding pass_ready_i low is dropped
-    output logic                                pass_valid_o,
-    input  logic                                pass_ready_i,
-    output pass_frame_t                         pass_o,
+    output logic                               pass_valid_o,
+    input  logic                               pass_ready_i,
+    output pass_frame_t                        pass_o,
     // buffer frees
-    output logic                                free_valid_o,
-    input  logic                                free_ready_i,
-    output free_req_t                           free_o,
+    output logic                               free_valid_o,
+    input  logic                               free_ready_i,
+    output free_req_t                          free_o,
     // counters
-    output logic         [GlobalCounters-1:0]   counter_pulse_o
+    output logic          [GlobalCounters-1:0] counter_pulse_o
 );
 
   localparam int unsigned HdrDepth = 8;
   localparam int unsigned ResultDepth = 16;
+  localparam int unsigned FrameIndexBits = 6;
 
   typedef struct packed {
     logic      hit;
@@ -77,12 +84,16 @@ module flt_rx_dispatch
   logic [Ports-1:0] match_q_ready;
   match_t [Ports-1:0] match_q;
   logic [Ports-1:0] needs_lookup_in;
+  logic [Ports-1:0] match_take;
+  logic [Ports-1:0] info_in_ready;
+  logic [Ports-1:0] cand_in_ready;
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     // A TCP descriptor enters its queue and the lookup queue together
     assign needs_lookup_in[port] = hdr_i[port].cls == CLS_TCP;
-    assign hdr_ready_o[port] = hdr_in_ready[port] && key_ready[port];
-    assign key_valid[port] = hdr_valid_i[port] && hdr_in_ready[port] && needs_lookup_in[port];
+    assign hdr_ready_o[port] = hdr_in_ready[port] && key_ready[port] && info_in_ready[port];
+    assign key_valid[port] = hdr_valid_i[port] && hdr_in_ready[port] && info_in_ready[port]
+        && needs_lookup_in[port];
     assign key_in[port] = '{tuple: hdr_i[port].tuple, tag: 8'(port)};
 
     flt_fifo #(
@@ -91,7 +102,7 @@ module flt_rx_dispatch
     ) u_hdr_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (hdr_valid_i[port] && key_ready[port]),
+        .in_valid_i (hdr_valid_i[port] && key_ready[port] && info_in_ready[port]),
         .in_ready_o (hdr_in_ready[port]),
         .in_data_i  (hdr_i[port]),
         .out_valid_o(hdr_q_valid[port]),
@@ -152,7 +163,7 @@ module flt_rx_dispatch
     ) u_match_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (match_in_valid[port]),
+        .in_valid_i (match_take[port]),
         .in_ready_o (match_in_ready[port]),
         .in_data_i  ('{hit: lookup_resp_i.hit, conn: lookup_resp_i.conn}),
         .out_valid_o(match_q_valid[port]),
@@ -162,6 +173,7 @@ module flt_rx_dispatch
     );
 
     assign match_in_valid[port] = lookup_resp_valid_i && lookup_resp_i.tag == 8'(port);
+    assign match_take[port] = match_in_valid[port] && match_in_ready[port] && cand_in_ready[port];
   end
 
   // LOOKUP REQUESTS
@@ -180,7 +192,7 @@ module flt_rx_dispatch
       .out_index_o()
   );
 
-  assign lookup_resp_ready_o = |(match_in_ready & match_in_valid);
+  assign lookup_resp_ready_o = |match_take;
 
   // FRAME COMPLETE
   logic [Ports-1:0] head_needs_lookup;
@@ -209,7 +221,7 @@ module flt_rx_dispatch
       pick_valid = 1'b1;
     end else begin
       for (int unsigned step = 1; step <= Ports; step++) begin
-        if (!pick_valid && complete[(int'(last_port_q) + step) % Ports]) begin
+        if (!pick_valid && complete[(int'(last_port_q)+step)%Ports]) begin
           pick = PortBits'((int'(last_port_q) + step) % Ports);
           pick_valid = 1'b1;
         end
@@ -312,8 +324,184 @@ module flt_rx_dispatch
       else if (!head_verdict.ip_csum_ok) counter_pulse_o[CTR_RX_BAD_IP_CSUM] = 1'b1;
       else if (!head_verdict.l4_csum_ok) counter_pulse_o[CTR_RX_BAD_L4_CSUM] = 1'b1;
       counter_pulse_o[CTR_LOOKUP_MISS] = head_lookup && !head_match.hit;
-      counter_pulse_o[CTR_PASS_DROP] = to_free && !fatal;
+      counter_pulse_o[CTR_PASS_DROP]   = to_free && !fatal;
     end
+  end
+
+  // HEADER PHASE
+  // Every frame of a port is numbered as its descriptor enters. A start belongs to the frame whose
+  // result has not come yet, because the writer gives a port's starts and results in turn. A frame
+  // that found no buffer has no start, so a start numbered past the descriptor means there is none.
+  typedef logic [FrameIndexBits-1:0] frame_index_t;
+
+  typedef struct packed {
+    frame_index_t index;
+    seq_t         seq;
+    logic [7:0]   payload_offset;
+    frame_len_t   payload_len;
+    logic         plain;
+  } spec_info_t;
+
+  typedef struct packed {
+    frame_index_t index;
+    buf_ref_t     buffer;
+  } start_entry_t;
+
+  typedef struct packed {
+    logic       hit;
+    conn_ref_t  conn;
+    spec_info_t info;
+  } candidate_t;
+
+  frame_index_t [Ports-1:0] hdr_count;
+  frame_index_t [Ports-1:0] result_count;
+  logic [Ports-1:0] info_q_valid;
+  spec_info_t [Ports-1:0] info_q;
+  logic [Ports-1:0] start_q_valid;
+  logic [Ports-1:0] start_q_ready;
+  logic [Ports-1:0] start_in_ready;
+  start_entry_t [Ports-1:0] start_q;
+  logic [Ports-1:0] cand_q_valid;
+  logic [Ports-1:0] cand_q_ready;
+  candidate_t [Ports-1:0] cand_q;
+  logic [Ports-1:0] spec_ready;
+  logic [Ports-1:0] spec_skip;
+  logic [PortBits-1:0] spec_pick;
+  logic spec_pick_valid;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_spec
+    logic hdr_taken;
+    logic flags_plain;
+
+    assign hdr_taken = hdr_valid_i[port] && hdr_ready_o[port];
+    assign flags_plain = hdr_i[port].tcp.flags[TcpAck] && !hdr_i[port].tcp.flags[TcpSyn]
+        && !hdr_i[port].tcp.flags[TcpRst] && !hdr_i[port].tcp.flags[TcpFin]
+        && !hdr_i[port].tcp.flags[TcpUrg];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hdr_count[port] <= '0;
+        result_count[port] <= '0;
+      end else begin
+        if (hdr_taken) hdr_count[port] <= hdr_count[port] + 1'b1;
+        if (result_valid_i && result_port_i == port_t'(port))
+          result_count[port] <= result_count[port] + 1'b1;
+      end
+    end
+
+    // Spec fields of each TCP descriptor, in lookup order
+    flt_fifo #(
+        .T    (spec_info_t),
+        .DEPTH(HdrDepth)
+    ) u_info_fifo (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .in_valid_i(key_valid[port] && key_ready[port]),
+        .in_ready_o(info_in_ready[port]),
+        .in_data_i(
+        '{
+            index: hdr_count[port],
+            seq: hdr_i[port].tcp.seq,
+            payload_offset: hdr_i[port].payload_offset,
+            payload_len: hdr_i[port].payload_len,
+            plain: flags_plain
+        }
+        ),
+        .out_valid_o(info_q_valid[port]),
+        .out_ready_i(match_take[port]),
+        .out_data_o(info_q[port]),
+        .count_o()
+    );
+
+    flt_fifo #(
+        .T    (candidate_t),
+        .DEPTH(HdrDepth)
+    ) u_cand_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (match_take[port]),
+        .in_ready_o (cand_in_ready[port]),
+        .in_data_i  ('{hit: lookup_resp_i.hit, conn: lookup_resp_i.conn, info: info_q[port]}),
+        .out_valid_o(cand_q_valid[port]),
+        .out_ready_i(cand_q_ready[port]),
+        .out_data_o (cand_q[port]),
+        .count_o    ()
+    );
+
+    flt_fifo #(
+        .T    (start_entry_t),
+        .DEPTH(HdrDepth)
+    ) u_start_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (start_valid_i && start_port_i == port_t'(port)),
+        .in_ready_o (start_in_ready[port]),
+        .in_data_i  ('{index: result_count[port], buffer: start_i}),
+        .out_valid_o(start_q_valid[port]),
+        .out_ready_i(start_q_ready[port]),
+        .out_data_o (start_q[port]),
+        .count_o    ()
+    );
+
+    // A start older than every TCP frame still waiting is of a frame that needs none
+    frame_index_t oldest_tcp;
+    logic start_stale;
+    logic start_match;
+    logic start_later;
+    logic frame_ended;
+
+    assign oldest_tcp = cand_q_valid[port] ? cand_q[port].info.index
+        : (info_q_valid[port] ? info_q[port].index : hdr_count[port]);
+    assign start_stale = start_q_valid[port] && index_before(start_q[port].index, oldest_tcp);
+    assign start_match = start_q_valid[port] && start_q[port].index == cand_q[port].info.index;
+    assign start_later = start_q_valid[port] && index_before(
+        cand_q[port].info.index, start_q[port].index
+    );
+    assign frame_ended = index_before(cand_q[port].info.index, result_count[port]);
+    assign spec_ready[port] = cand_q_valid[port] && cand_q[port].hit && start_match;
+    assign spec_skip[port] = cand_q_valid[port] && (!cand_q[port].hit || start_later
+        || (!start_q_valid[port] && frame_ended));
+    assign start_q_ready[port] = start_stale || (spec_pick_valid && spec_pick == PortBits'(port));
+    assign cand_q_ready[port] = spec_skip[port] || (spec_pick_valid && spec_pick == PortBits'(port));
+  end
+
+  function automatic logic index_before(frame_index_t a, frame_index_t b);
+    frame_index_t gap;
+    gap = a - b;
+    return gap[FrameIndexBits-1];
+  endfunction
+
+  // One event a cycle, the lowest ready port first
+
+  always_comb begin
+    spec_pick = '0;
+    spec_pick_valid = 1'b0;
+    for (int port = Ports - 1; port >= 0; port--) begin
+      if (spec_ready[port]) begin
+        spec_pick = PortBits'(port);
+        spec_pick_valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spec_valid_o <= 1'b0;
+    end else begin
+      spec_valid_o <= spec_pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    spec_o <= '{
+        conn: cand_q[spec_pick].conn,
+        port: port_t'(spec_pick),
+        buffer: start_q[spec_pick].buffer,
+        seq: cand_q[spec_pick].info.seq,
+        payload_offset: cand_q[spec_pick].info.payload_offset,
+        payload_len: cand_q[spec_pick].info.payload_len,
+        plain: cand_q[spec_pick].info.plain
+    };
   end
 
   // ASSERTIONS
@@ -326,6 +514,13 @@ module flt_rx_dispatch
     a_match_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         match_in_valid[port] |-> match_in_ready[port]);
+
+    a_info_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) match_take[port] |-> info_q_valid[port]);
+
+    a_start_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        start_valid_i && start_port_i == port_t'(port) |-> start_in_ready[port]);
   end
 
   a_response_port :
@@ -334,15 +529,20 @@ module flt_rx_dispatch
 
   a_commit_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_valid_o && !commit_ready_i |=> commit_valid_o && $stable(commit_o));
+      commit_valid_o && !commit_ready_i |=> commit_valid_o && $stable(
+      commit_o
+  ));
 
   a_free_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_o && !free_ready_i |=> free_valid_o && $stable(free_o));
+      free_valid_o && !free_ready_i |=> free_valid_o && $stable(
+      free_o
+  ));
 
   a_one_route :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({commit_valid_o, pass_valid_o, free_valid_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {commit_valid_o, pass_valid_o, free_valid_o}
+  ));
 `endif
 
 endmodule

@@ -72,8 +72,16 @@ module flt_toe
     output logic                                    pslverr
 );
 
-  localparam int unsigned AxiWriteClients = 4;
+  // Write clients: 0 ring data, 1 placement records, 2 command queue.
+  // Read clients: 0 placement ring entries, 1 command queue, 2 transmit.
+  localparam int unsigned AxiWriteClients = 3;
   localparam int unsigned AxiReadClients = 3;
+  localparam int unsigned WrRing = 0;
+  localparam int unsigned WrPlace = 1;
+  localparam int unsigned WrCmd = 2;
+  localparam int unsigned RdPlace = 0;
+  localparam int unsigned RdCmd = 1;
+  localparam int unsigned RdTransmit = 2;
 
   // RESET
   logic rst_n;
@@ -91,56 +99,124 @@ module flt_toe
   logic buffer_init_done;
   logic lookup_init_done;
   logic conn_init_done;
+  logic place_init_done;
   logic [$clog2(CFG.conn_count / 32)-1:0] quar_index;
   logic [31:0] quar_word;
   logic [ConnBits:0] quar_count;
   logic cfg_error;
+  logic [15:0] tick_cycles;
+  logic [15:0] irq_mod_count;
+  logic [15:0] irq_mod_time;
+  logic [15:0] ts_div;
+  logic cmd_idle;
   logic [CounterIncBits-1:0] counter_inc[GlobalCounters];
   logic [IrqSources-1:0] irq_event;
   logic [ErrCauses-1:0] err_event;
+  ring_cfg_t cmd_ring;
+  ring_cfg_t cc_ring;
+  ring_cfg_t rc_ring;
+  ring_cfg_t ex_ring;
+  ring_cfg_t pr_ring;
+  logic [31:0] cmd_prod;
+  logic [31:0] cmd_cons;
+  logic [31:0] cc_prod;
+  logic [31:0] cc_cons;
+  logic [31:0] rc_prod;
+  logic [31:0] rc_cons;
+  logic [31:0] ex_prod;
+  logic [31:0] ex_cons;
+  logic [31:0] pr_prod;
+  logic [31:0] pr_cons;
+  logic credit_valid;
+  logic credit_ready;
+  doorbell_t credit;
+  logic rx_enable_ready;
+  logic rx_enable;
 
   flt_ctrl_regs #(
       .CFG(CFG)
   ) u_regs (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .paddr_i        (paddr),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .pprot_i        (pprot),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pready_o       (pready),
-      .prdata_o       (prdata),
-      .pslverr_o      (pslverr),
-      .enable_o       (enable),
-      .pool_count_o   (pool_count),
-      .admit_log2_o   (),
-      .tick_cycles_o  (),
-      .frag_timeout_o (),
-      .irq_mod_count_o(),
-      .irq_mod_time_o (),
-      .ts_div_o       (),
-      .init_done_i    (buffer_init_done && lookup_init_done && conn_init_done),
-      .cfg_error_i    (cfg_error),
-      .cmd_idle_i     (1'b1),
-      .quar_index_o   (quar_index),
-      .quar_word_i    (quar_word),
-      .quar_count_i   (quar_count),
-      .counter_inc_i  (counter_inc),
-      .irq_event_i    (irq_event),
-      .err_event_i    (err_event),
-      .irq_o          (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .paddr_i          (paddr),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .pprot_i          (pprot),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pready_o         (pready),
+      .prdata_o         (prdata),
+      .pslverr_o        (pslverr),
+      .enable_o         (enable),
+      .pool_count_o     (pool_count),
+      .admit_log2_o     (),
+      .tick_cycles_o    (tick_cycles),
+      .frag_timeout_o   (),
+      .irq_mod_count_o  (irq_mod_count),
+      .irq_mod_time_o   (irq_mod_time),
+      .ts_div_o         (ts_div),
+      .init_done_i      (rx_enable_ready),
+      .cfg_error_i      (cfg_error),
+      .cmd_idle_i       (cmd_idle),
+      .quar_index_o     (quar_index),
+      .quar_word_i      (quar_word),
+      .quar_count_i     (quar_count),
+      .cmd_ring_o       (cmd_ring),
+      .cc_ring_o        (cc_ring),
+      .rc_ring_o        (rc_ring),
+      .ex_ring_o        (ex_ring),
+      .pr_ring_o        (pr_ring),
+      .pt_ring_o        (),
+      .cmd_prod_o       (cmd_prod),
+      .cc_cons_o        (cc_cons),
+      .rc_cons_o        (rc_cons),
+      .ex_prod_o        (ex_prod),
+      .pr_prod_o        (pr_prod),
+      .pt_prod_o        (),
+      .cmd_cons_i       (cmd_cons),
+      .cc_prod_i        (cc_prod),
+      .rc_prod_i        (rc_prod),
+      .ex_cons_i        (ex_cons),
+      .pr_cons_i        (pr_cons),
+      .pt_cons_i        ('0),
+      .credit_valid_o   (credit_valid),
+      .credit_ready_i   (credit_ready),
+      .credit_o         (credit),
+      // Send doorbells are taken and have no effect until transmit lands
+      .send_tail_valid_o(),
+      .send_tail_ready_i(1'b1),
+      .send_tail_o      (),
+      // Per-connection counters land with their unit and read as zero
+      .conn_ctr_sel_o   (),
+      .conn_ctr_data_i  ('0),
+      .counter_inc_i    (counter_inc),
+      .irq_event_i      (irq_event),
+      .err_event_i      (err_event),
+      .irq_o            (irq_o)
   );
 
   for (genvar pool = 0; pool < Pools; pool++) begin : g_pool_count
     assign pool_count_packed[pool] = pool_count[pool];
   end
 
-  // The receive path opens only once its tables are initialized
-  logic rx_enable;
-  assign rx_enable = enable && buffer_init_done && lookup_init_done && conn_init_done;
+  // The receive path and the command queue run only once every table is initialized
+  assign rx_enable_ready = buffer_init_done && lookup_init_done && conn_init_done && place_init_done;
+  assign rx_enable = enable && rx_enable_ready;
+
+  // TIMEBASE
+  logic tick;
+  logic [31:0] timestamp;
+
+  flt_ctrl_time u_time (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .enable_i     (enable),
+      .tick_cycles_i(tick_cycles),
+      .ts_div_i     (ts_div),
+      .tick_o       (tick),
+      .ts_o         (timestamp)
+  );
 
   // RECEIVE PORTS
   logic [Ports-1:0] port_valid;
@@ -221,12 +297,27 @@ module flt_toe
   );
 
   // SEGMENT BUFFER
+  logic start_valid;
+  buf_ref_t start;
+  port_t start_port;
+  logic progress_valid;
+  buf_progress_t progress;
   logic result_valid;
   alloc_result_t result;
   port_t result_port;
+  logic buf_rd_req_valid;
+  logic buf_rd_req_ready;
+  buf_read_req_t buf_rd_req;
+  logic buf_rd_rsp_valid;
+  logic buf_rd_rsp_ready;
+  buf_read_rsp_t buf_rd_rsp;
   logic free_valid;
   logic free_ready;
   buf_desc_req_t free_req;
+  logic walk_valid;
+  logic walk_ready;
+  buf_walk_req_t walk;
+  logic walk_done;
   logic [Pools-1:0] drop_nobuf;
   logic drop_overrun;
   logic [1:0] ecc_corrected;
@@ -245,29 +336,29 @@ module flt_toe
       .wr_valid_i         (ingress_valid),
       .wr_ready_o         (ingress_ready),
       .wr_beat_i          (ingress_beat),
-      .start_valid_o      (),
-      .start_o            (),
-      .start_port_o       (),
+      .start_valid_o      (start_valid),
+      .start_o            (start),
+      .start_port_o       (start_port),
+      .progress_valid_o   (progress_valid),
+      .progress_o         (progress),
       .result_valid_o     (result_valid),
       .result_o           (result),
       .result_port_o      (result_port),
-      // Host-bound reads belong to placement, which is not built yet
-      .rd_req_valid_i     (1'b0),
-      .rd_req_ready_o     (),
-      .rd_req_i           ('0),
-      .rd_rsp_valid_o     (),
-      .rd_rsp_ready_i     (1'b1),
-      .rd_rsp_o           (),
+      .rd_req_valid_i     (buf_rd_req_valid),
+      .rd_req_ready_o     (buf_rd_req_ready),
+      .rd_req_i           (buf_rd_req),
+      .rd_rsp_valid_o     (buf_rd_rsp_valid),
+      .rd_rsp_ready_i     (buf_rd_rsp_ready),
+      .rd_rsp_o           (buf_rd_rsp),
       .desc_req_valid_i   (free_valid),
       .desc_req_ready_o   (free_ready),
       .desc_req_i         (free_req),
       .desc_rsp_valid_o   (),
       .desc_rsp_o         (),
-      // Aborts come with the command queue, which is not built yet
-      .walk_valid_i       (1'b0),
-      .walk_ready_o       (),
-      .walk_i             ('0),
-      .walk_done_o        (),
+      .walk_valid_i       (walk_valid),
+      .walk_ready_o       (walk_ready),
+      .walk_i             (walk),
+      .walk_done_o        (walk_done),
       .walk_freed_o       (),
       .walk_stopped_o     (),
       .drop_nobuf_o       (drop_nobuf),
@@ -285,6 +376,11 @@ module flt_toe
   logic lookup_resp_valid;
   logic lookup_resp_ready;
   lookup_resp_t lookup_resp;
+  logic lookup_cmd_valid;
+  logic lookup_cmd_ready;
+  lookup_cmd_t lookup_cmd;
+  logic lookup_cmd_done;
+  logic lookup_cmd_ok;
   logic install_fail;
 
   flt_lookup #(
@@ -300,21 +396,28 @@ module flt_toe
       .resp_valid_o (lookup_resp_valid),
       .resp_ready_i (lookup_resp_ready),
       .resp_o       (lookup_resp),
-      // Installs and deletes come with the command queue, which is not built yet
-      .cmd_valid_i  (1'b0),
-      .cmd_ready_o  (),
-      .cmd_i        ('0),
-      .cmd_done_o   (),
-      .cmd_ok_o     (),
+      .cmd_valid_i  (lookup_cmd_valid),
+      .cmd_ready_o  (lookup_cmd_ready),
+      .cmd_i        (lookup_cmd),
+      .cmd_done_o   (lookup_cmd_done),
+      .cmd_ok_o     (lookup_cmd_ok),
       .cache_hit_o  (),
       .stash_use_o  (),
       .insert_fail_o(install_fail)
   );
 
   // DISPATCH
+  logic spec_valid;
+  place_spec_t spec;
   logic commit_valid;
   logic commit_ready;
   commit_event_t commit;
+  logic pass_valid;
+  logic pass_ready;
+  pass_frame_t pass_frame;
+  logic dispatch_free_valid;
+  logic dispatch_free_ready;
+  buf_desc_req_t dispatch_free;
   logic [GlobalCounters-1:0] dispatch_pulse;
 
   flt_rx_dispatch #(
@@ -328,6 +431,9 @@ module flt_toe
       .verdict_valid_i    (verdict_valid),
       .verdict_ready_o    (verdict_ready),
       .verdict_i          (verdict),
+      .start_valid_i      (start_valid),
+      .start_i            (start),
+      .start_port_i       (start_port),
       .result_valid_i     (result_valid),
       .result_i           (result),
       .result_port_i      (result_port),
@@ -337,26 +443,43 @@ module flt_toe
       .lookup_resp_valid_i(lookup_resp_valid),
       .lookup_resp_ready_o(lookup_resp_ready),
       .lookup_resp_i      (lookup_resp),
+      .spec_valid_o       (spec_valid),
+      .spec_o             (spec),
       .commit_valid_o     (commit_valid),
       .commit_ready_i     (commit_ready),
       .commit_o           (commit),
-      // Pass-through placement is not built yet, so the ring counts as full
-      .pass_valid_o       (),
-      .pass_ready_i       (1'b0),
-      .pass_o             (),
-      .free_valid_o       (free_valid),
-      .free_ready_i       (free_ready),
-      .free_o             (free_req),
+      .pass_valid_o       (pass_valid),
+      .pass_ready_i       (pass_ready),
+      .pass_o             (pass_frame),
+      .free_valid_o       (dispatch_free_valid),
+      .free_ready_i       (dispatch_free_ready),
+      .free_o             (dispatch_free),
       .counter_pulse_o    (dispatch_pulse)
   );
 
   // CONNECTION PIPELINE
-  // Commands come with the command queue and decisions go to placement, neither built yet. With no
-  // install, no lookup hits, so the pipeline sees no event.
+  logic other_valid;
+  logic other_ready;
+  conn_other_t other;
+  logic conn_cmd_valid;
+  logic conn_cmd_ready;
+  conn_cmd_t conn_cmd;
+  logic conn_cmd_rsp_valid;
+  conn_cmd_rsp_t conn_cmd_rsp;
   logic conn_dec_valid;
+  conn_decision_t conn_dec;
   logic conn_buf_valid;
+  conn_buf_t conn_buf;
   logic conn_ack_valid;
+  ack_req_t conn_ack;
+  logic exc_credit;
   logic conn_exc_valid;
+  conn_exception_t conn_exc;
+  logic conn_stale;
+  logic quar_drop;
+  logic exc_drop;
+  logic state_corrected;
+  logic state_error;
 
   flt_conn #(
       .CFG(CFG)
@@ -364,57 +487,249 @@ module flt_toe
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .init_done_o    (conn_init_done),
-      .tick_i         ('0),
+      .tick_i         (timestamp),
       .commit_valid_i (commit_valid),
       .commit_ready_o (commit_ready),
       .commit_i       (commit),
-      .other_valid_i  (1'b0),
-      .other_ready_o  (),
-      .other_i        ('0),
-      .cmd_valid_i    (1'b0),
-      .cmd_ready_o    (),
-      .cmd_i          ('0),
-      .cmd_rsp_valid_o(),
-      .cmd_rsp_o      (),
+      .other_valid_i  (other_valid),
+      .other_ready_o  (other_ready),
+      .other_i        (other),
+      .cmd_valid_i    (conn_cmd_valid),
+      .cmd_ready_o    (conn_cmd_ready),
+      .cmd_i          (conn_cmd),
+      .cmd_rsp_valid_o(conn_cmd_rsp_valid),
+      .cmd_rsp_o      (conn_cmd_rsp),
       .dec_valid_o    (conn_dec_valid),
-      .dec_o          (),
+      .dec_o          (conn_dec),
       .buf_valid_o    (conn_buf_valid),
-      .buf_o          (),
+      .buf_o          (conn_buf),
       .ack_valid_o    (conn_ack_valid),
-      .ack_o          (),
-      .exc_credit_i   (1'b0),
+      .ack_o          (conn_ack),
+      .exc_credit_i   (exc_credit),
       .exc_valid_o    (conn_exc_valid),
-      .exc_o          (),
+      .exc_o          (conn_exc),
       .quar_index_i   (quar_index),
       .quar_word_o    (quar_word),
       .quar_count_o   (quar_count),
-      .stale_o        (),
-      .quar_drop_o    (),
-      .exc_drop_o     (),
-      .ecc_corrected_o(),
-      .error_o        ()
+      .stale_o        (conn_stale),
+      .quar_drop_o    (quar_drop),
+      .exc_drop_o     (exc_drop),
+      .ecc_corrected_o(state_corrected),
+      .error_o        (state_error)
   );
 
-  // HOST MEMORY
-  // Placement, completions, command fetch and transmit reads are not built yet, so every client is idle.
+  // HOST MEMORY CLIENTS
+  logic [AxiWriteClients-1:0] axi_wr_req_valid;
   logic [AxiWriteClients-1:0] axi_wr_req_ready;
-  logic [AxiWriteClients-1:0] axi_wr_beat_ready;
-  logic [AxiWriteClients-1:0] axi_wr_rsp_valid;
-  logic [AxiReadClients-1:0] axi_rd_req_ready;
-  logic [AxiReadClients-1:0] axi_rd_rsp_valid;
   axi_wr_req_t axi_wr_req[AxiWriteClients];
+  logic [AxiWriteClients-1:0] axi_wr_beat_valid;
+  logic [AxiWriteClients-1:0] axi_wr_beat_ready;
   axi_wr_beat_t axi_wr_beat[AxiWriteClients];
+  logic [AxiWriteClients-1:0] axi_wr_rsp_valid;
+  axi_wr_rsp_t axi_wr_rsp;
+  logic [AxiReadClients-1:0] axi_rd_req_valid;
+  logic [AxiReadClients-1:0] axi_rd_req_ready;
   axi_rd_req_t axi_rd_req[AxiReadClients];
+  logic [AxiReadClients-1:0] axi_rd_rsp_valid;
+  axi_rd_rsp_t axi_rd_rsp;
+  logic [1:0] place_wr_req_valid;
+  axi_wr_req_t place_wr_req[2];
+  logic [1:0] place_wr_beat_valid;
+  axi_wr_beat_t place_wr_beat[2];
 
-  for (genvar client = 0; client < AxiWriteClients; client++) begin : g_axi_wr_idle
-    assign axi_wr_req[client] = '0;
-    assign axi_wr_beat[client] = '0;
-  end
+  assign axi_wr_req_valid[WrRing] = place_wr_req_valid[0];
+  assign axi_wr_req_valid[WrPlace] = place_wr_req_valid[1];
+  assign axi_wr_req[WrRing] = place_wr_req[0];
+  assign axi_wr_req[WrPlace] = place_wr_req[1];
+  assign axi_wr_beat_valid[WrRing] = place_wr_beat_valid[0];
+  assign axi_wr_beat_valid[WrPlace] = place_wr_beat_valid[1];
+  assign axi_wr_beat[WrRing] = place_wr_beat[0];
+  assign axi_wr_beat[WrPlace] = place_wr_beat[1];
 
-  for (genvar client = 0; client < AxiReadClients; client++) begin : g_axi_rd_idle
-    assign axi_rd_req[client] = '0;
-  end
+  // Transmit reads are not built yet
+  assign axi_rd_req_valid[RdTransmit] = 1'b0;
+  assign axi_rd_req[RdTransmit] = '0;
 
+  // PLACEMENT
+  logic ctx_valid;
+  logic ctx_ready;
+  place_ctx_cmd_t ctx_cmd;
+  logic ctx_done;
+  place_ctx_rsp_t ctx_rsp;
+  logic ack_valid;
+  logic ack_ready;
+  ack_req_t ack;
+  logic place_free_valid;
+  logic place_free_ready;
+  buf_desc_req_t place_free;
+  logic [IrqSources-1:0] place_irq;
+  logic [ErrCauses-1:0] place_err;
+  logic place_stale;
+
+  flt_place #(
+      .CFG(CFG)
+  ) u_place (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .init_done_o       (place_init_done),
+      .tick_i            (tick),
+      .rc_ring_i         (rc_ring),
+      .ex_ring_i         (ex_ring),
+      .pr_ring_i         (pr_ring),
+      .rc_cons_i         (rc_cons),
+      .ex_prod_i         (ex_prod),
+      .pr_prod_i         (pr_prod),
+      .rc_prod_o         (rc_prod),
+      .ex_cons_o         (ex_cons),
+      .pr_cons_o         (pr_cons),
+      .irq_mod_count_i   (irq_mod_count),
+      .irq_mod_time_i    (irq_mod_time),
+      .spec_valid_i      (spec_valid),
+      .spec_i            (spec),
+      .progress_valid_i  (progress_valid),
+      .progress_i        (progress),
+      .dec_valid_i       (conn_dec_valid),
+      .dec_i             (conn_dec),
+      .buf_valid_i       (conn_buf_valid),
+      .buf_i             (conn_buf),
+      .ack_valid_i       (conn_ack_valid),
+      .ack_i             (conn_ack),
+      .exc_valid_i       (conn_exc_valid),
+      .exc_i             (conn_exc),
+      .exc_credit_o      (exc_credit),
+      .other_valid_o     (other_valid),
+      .other_ready_i     (other_ready),
+      .other_o           (other),
+      .credit_valid_i    (credit_valid),
+      .credit_ready_o    (credit_ready),
+      .credit_i          (credit),
+      .pass_valid_i      (pass_valid),
+      .pass_ready_o      (pass_ready),
+      .pass_i            (pass_frame),
+      .ctx_valid_i       (ctx_valid),
+      .ctx_ready_o       (ctx_ready),
+      .ctx_i             (ctx_cmd),
+      .ctx_done_o        (ctx_done),
+      .ctx_rsp_o         (ctx_rsp),
+      .ack_valid_o       (ack_valid),
+      .ack_ready_i       (ack_ready),
+      .ack_o             (ack),
+      .rd_req_valid_o    (buf_rd_req_valid),
+      .rd_req_ready_i    (buf_rd_req_ready),
+      .rd_req_o          (buf_rd_req),
+      .rd_rsp_valid_i    (buf_rd_rsp_valid),
+      .rd_rsp_ready_o    (buf_rd_rsp_ready),
+      .rd_rsp_i          (buf_rd_rsp),
+      .free_valid_o      (place_free_valid),
+      .free_ready_i      (place_free_ready),
+      .free_o            (place_free),
+      .wr_req_valid_o    (place_wr_req_valid),
+      .wr_req_ready_i    (axi_wr_req_ready[WrPlace:WrRing]),
+      .wr_req_o          (place_wr_req),
+      .wr_beat_valid_o   (place_wr_beat_valid),
+      .wr_beat_ready_i   (axi_wr_beat_ready[WrPlace:WrRing]),
+      .wr_beat_o         (place_wr_beat),
+      .wr_rsp_valid_i    (axi_wr_rsp_valid[WrPlace:WrRing]),
+      .wr_rsp_i          (axi_wr_rsp),
+      .rd_axi_valid_o    (axi_rd_req_valid[RdPlace]),
+      .rd_axi_ready_i    (axi_rd_req_ready[RdPlace]),
+      .rd_axi_o          (axi_rd_req[RdPlace]),
+      .rd_axi_rsp_valid_i(axi_rd_rsp_valid[RdPlace]),
+      .rd_axi_rsp_i      (axi_rd_rsp),
+      .irq_event_o       (place_irq),
+      .err_event_o       (place_err),
+      .stale_o           (place_stale)
+  );
+
+  // BUFFER FREES
+  // Dispatch frees frames that go nowhere, placement frees the rest.
+  logic [1:0] free_source_valid;
+  logic [1:0] free_source_ready;
+  buf_desc_req_t [1:0] free_source;
+
+  assign free_source_valid = {place_free_valid, dispatch_free_valid};
+  assign free_source = {place_free, dispatch_free};
+  assign dispatch_free_ready = free_source_ready[0];
+  assign place_free_ready = free_source_ready[1];
+
+  flt_rx_merge #(
+      .N(2),
+      .T(buf_desc_req_t)
+  ) u_free_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (free_source_valid),
+      .in_ready_o (free_source_ready),
+      .in_data_i  (free_source),
+      .out_valid_o(free_valid),
+      .out_ready_i(free_ready),
+      .out_data_o (free_req),
+      .out_index_o()
+  );
+
+  // COMMAND QUEUE
+  logic tpl_valid;
+  logic tpl_ready;
+  conn_id_t tpl_conn;
+  ack_template_t tpl;
+  logic cmd_done;
+  logic cmd_axi_error;
+
+  flt_ctrl_cmd #(
+      .CFG(CFG)
+  ) u_cmd (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .run_i           (rx_enable),
+      .cmd_ring_i      (cmd_ring),
+      .cmd_prod_i      (cmd_prod),
+      .cmd_cons_o      (cmd_cons),
+      .cc_ring_i       (cc_ring),
+      .cc_cons_i       (cc_cons),
+      .cc_prod_o       (cc_prod),
+      .idle_o          (cmd_idle),
+      .rd_valid_o      (axi_rd_req_valid[RdCmd]),
+      .rd_ready_i      (axi_rd_req_ready[RdCmd]),
+      .rd_o            (axi_rd_req[RdCmd]),
+      .rd_rsp_valid_i  (axi_rd_rsp_valid[RdCmd]),
+      .rd_rsp_i        (axi_rd_rsp),
+      .wr_req_valid_o  (axi_wr_req_valid[WrCmd]),
+      .wr_req_ready_i  (axi_wr_req_ready[WrCmd]),
+      .wr_req_o        (axi_wr_req[WrCmd]),
+      .wr_beat_valid_o (axi_wr_beat_valid[WrCmd]),
+      .wr_beat_ready_i (axi_wr_beat_ready[WrCmd]),
+      .wr_beat_o       (axi_wr_beat[WrCmd]),
+      .wr_rsp_valid_i  (axi_wr_rsp_valid[WrCmd]),
+      .wr_rsp_i        (axi_wr_rsp),
+      .lookup_valid_o  (lookup_cmd_valid),
+      .lookup_ready_i  (lookup_cmd_ready),
+      .lookup_o        (lookup_cmd),
+      .lookup_done_i   (lookup_cmd_done),
+      .lookup_ok_i     (lookup_cmd_ok),
+      .lookup_full_i   (install_fail),
+      .conn_valid_o    (conn_cmd_valid),
+      .conn_ready_i    (conn_cmd_ready),
+      .conn_o          (conn_cmd),
+      .conn_rsp_valid_i(conn_cmd_rsp_valid),
+      .conn_rsp_i      (conn_cmd_rsp),
+      .ctx_valid_o     (ctx_valid),
+      .ctx_ready_i     (ctx_ready),
+      .ctx_o           (ctx_cmd),
+      .ctx_done_i      (ctx_done),
+      .ctx_rsp_i       (ctx_rsp),
+      .tpl_valid_o     (tpl_valid),
+      .tpl_ready_i     (tpl_ready),
+      .tpl_conn_o      (tpl_conn),
+      .tpl_o           (tpl),
+      .walk_valid_o    (walk_valid),
+      .walk_ready_i    (walk_ready),
+      .walk_o          (walk),
+      .walk_done_i     (walk_done),
+      .done_o          (cmd_done),
+      .axi_error_o     (cmd_axi_error)
+  );
+
+  // AXI MANAGER
   flt_axi #(
       .CFG (CFG),
       .N_WR(AxiWriteClients),
@@ -422,19 +737,19 @@ module flt_toe
   ) u_axi (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .wr_req_valid_i ('0),
+      .wr_req_valid_i (axi_wr_req_valid),
       .wr_req_ready_o (axi_wr_req_ready),
       .wr_req_i       (axi_wr_req),
-      .wr_beat_valid_i('0),
+      .wr_beat_valid_i(axi_wr_beat_valid),
       .wr_beat_ready_o(axi_wr_beat_ready),
       .wr_beat_i      (axi_wr_beat),
       .wr_rsp_valid_o (axi_wr_rsp_valid),
-      .wr_rsp_o       (),
-      .rd_req_valid_i ('0),
+      .wr_rsp_o       (axi_wr_rsp),
+      .rd_req_valid_i (axi_rd_req_valid),
       .rd_req_ready_o (axi_rd_req_ready),
       .rd_req_i       (axi_rd_req),
       .rd_rsp_valid_o (axi_rd_rsp_valid),
-      .rd_rsp_o       (),
+      .rd_rsp_o       (axi_rd_rsp),
       .m_axi_awid     (m_axi_awid),
       .m_axi_awaddr   (m_axi_awaddr),
       .m_axi_awlen    (m_axi_awlen),
@@ -471,7 +786,7 @@ module flt_toe
   );
 
   // ACK GENERATION
-  // ACK requests come from the connection pipeline and templates from install, neither wired yet.
+  // The template read port belongs to transmit, which is not built yet.
   logic [EgressClasses-1:0] egress_valid;
   logic [EgressClasses-1:0] egress_ready;
   beat_t egress_beat[EgressClasses];
@@ -483,13 +798,13 @@ module flt_toe
   ) u_ackgen (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
-      .req_valid_i       (1'b0),
-      .req_ready_o       (),
-      .req_i             ('0),
-      .tpl_wr_valid_i    (1'b0),
-      .tpl_wr_ready_o    (),
-      .tpl_wr_conn_i     ('0),
-      .tpl_wr_data_i     ('0),
+      .req_valid_i       (ack_valid),
+      .req_ready_o       (ack_ready),
+      .req_i             (ack),
+      .tpl_wr_valid_i    (tpl_valid),
+      .tpl_wr_ready_o    (tpl_ready),
+      .tpl_wr_conn_i     (tpl_conn),
+      .tpl_wr_data_i     (tpl),
       .tpl_rd_valid_i    (1'b0),
       .tpl_rd_ready_o    (),
       .tpl_rd_conn_i     ('0),
@@ -544,33 +859,44 @@ module flt_toe
     counter_inc[CTR_RX_DROP_OVERSIZE] = CounterIncBits'($countones(port_oversize));
     counter_inc[CTR_RX_DROP_NOBUF] = CounterIncBits'($countones(drop_nobuf));
     counter_inc[CTR_RX_DROP_OVERRUN] = CounterIncBits'(drop_overrun);
-    counter_inc[CTR_ECC_CORRECTED] = CounterIncBits'($countones(ecc_corrected));
-    counter_inc[CTR_ECC_UNCORRECTABLE] = CounterIncBits'($countones(ecc_uncorrectable));
+    counter_inc[CTR_EXC_DROP] = CounterIncBits'(exc_drop);
+    counter_inc[CTR_STALE_GEN] = CounterIncBits'(conn_stale) + CounterIncBits'(place_stale) +
+        CounterIncBits'(ack_stale);
+    counter_inc[CTR_QUAR_DROP] = CounterIncBits'(quar_drop);
+    counter_inc[CTR_ECC_CORRECTED] = CounterIncBits'($countones(ecc_corrected)) +
+        CounterIncBits'(state_corrected);
+    counter_inc[CTR_ECC_UNCORRECTABLE] = CounterIncBits'($countones(ecc_uncorrectable)) +
+        CounterIncBits'(state_error);
     counter_inc[CTR_DOUBLE_FREE] = CounterIncBits'(double_free);
     counter_inc[CTR_INSTALL_FAIL] = CounterIncBits'(install_fail);
     counter_inc[CTR_TX_ACKS] = CounterIncBits'(ack_sent);
-    counter_inc[CTR_STALE_GEN] = CounterIncBits'(ack_stale);
   end
 
-  assign irq_event = '0;
   always_comb begin
-    err_event = '0;
+    irq_event = place_irq;
+    irq_event[0] = cmd_done;
+    err_event = place_err;
+    err_event[0] = state_error;
     err_event[1] = |ecc_uncorrectable;
+    err_event[7] = cmd_axi_error;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Nothing is installed before the command queue lands, so no frame may reach the connection pipeline
-  a_no_commit_yet :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      !commit_valid && !conn_dec_valid && !conn_buf_valid && !conn_ack_valid && !conn_exc_valid);
-
-  a_axi_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      !(|axi_wr_rsp_valid) && !(|axi_rd_rsp_valid) && !m_axi_awvalid && !m_axi_arvalid);
-
+  // Classes without a source yet stay idle
   a_egress_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !(|egress_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(|egress_valid[EgressClasses-1:EG_RTX]));
+
+  a_transmit_read_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !axi_rd_rsp_valid[RdTransmit]);
+
+  // Island chains exist only with the out-of-order store
+  a_walk_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !walk_valid);
+
+  a_place_irq_sources :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !place_irq[0] && !place_irq[4] && !place_irq[IrqError]);
 `endif
 
 endmodule

@@ -1,0 +1,1137 @@
+// Unit testbench of placement with its mover and host queues.
+module tb_place #(
+    parameter int unsigned BUILD = 2
+);
+
+  import flt_pkg::*;
+  import tb_place_model_pkg::*;
+
+  localparam cfg_t CFG = build_cfg(BUILD);
+  localparam int unsigned Conns = CFG.conn_count;
+  localparam int unsigned Bufs = CFG.buf_count;
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned CommitDelay = 12;  // last beat to decision: verdict 4, commit 8
+  localparam longint RingArea = 64'h1_0000_0000;
+  localparam longint RcBase = 64'h8000_0000;
+  localparam int unsigned RcLog2 = 12;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_ni = 1'b1;
+  int unsigned cycle = 0;
+  int unsigned seed = 1;
+  string test_name = "inorder";
+  int errors = 0;
+
+  // The first clock edge comes after the reset has fallen, so every flop starts from its reset value
+  initial begin
+    #2;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      foreach (model[c]) begin
+        $display("connection %0d: rcv_nxt %0d confirmed %0d next_send %0d paused %0d", c,
+                 model[c].rcv_nxt - model[c].irs, model[c].confirmed - model[c].irs,
+                 model[c].next_send - model[c].irs, model[c].paused);
+      end
+      $display("queues: %0d frames, %0d commits, %0d other, %0d free buffers, last decision %0d",
+               frame_queue.size(), commit_queue.size(), other_queue.size(), buf_free_list.size(),
+               last_decision);
+      if (commit_queue.size() != 0) $display("head commit ends at %0d", commit_queue[0].last_cycle);
+      for (int i = 0; i < 32; i++) begin
+        if (dut.u_table.entries[i].valid)
+          $display(
+              "entry %0d: conn %0d job %0d live %0d com %0d sync %0d done %0d start %0d",
+              i,
+              dut.u_table.entries[i].conn.id,
+              dut.u_table.entries[i].job,
+              dut.u_table.entries[i].live,
+              dut.u_table.entries[i].committed,
+              dut.u_table.entries[i].synced,
+              dut.u_table.entries[i].done,
+              dut.u_table.entries[i].start
+          );
+      end
+      $display("issue state %0d, queue %0d, jobs free %0d", dut.u_issue.state,
+               dut.u_issue.issue_count_o, dut.u_table.job_free_count_o);
+      $display(
+          "memory: %0d and %0d responses due, %0d and %0d bursts open, %0d reads queued, mover %0d out",
+          b_queue[0].size(), b_queue[1].size(), open_bursts[0].size(), open_bursts[1].size(),
+          read_queue.size(), dut.u_move.outstanding_q);
+      if (b_queue[0].size() != 0) $display("first due %0d hold %0d", b_queue[0][0].due, hold_b);
+      $display("wr_req_valid %b beat_valid %b burst_valid %b rd_req_valid %b", wr_req_valid,
+               wr_beat_valid, dut.burst_valid, rd_req_valid);
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(string text);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, text);
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endtask
+
+  // DUT
+  logic                  init_done;
+  logic                  spec_valid;
+  place_spec_t           spec;
+  logic                  progress_valid;
+  buf_progress_t         progress;
+  logic                  dec_valid;
+  conn_decision_t        dec;
+  logic                  buf_valid;
+  conn_buf_t             buf_data;
+  logic                  ack_req_valid;
+  ack_req_t              ack_req;
+  logic                  other_valid;
+  logic                  other_ready;
+  conn_other_t           other;
+  logic                  credit_valid;
+  logic                  credit_ready;
+  doorbell_t             credit;
+  logic                  ctx_valid;
+  logic                  ctx_ready;
+  place_ctx_cmd_t        ctx;
+  logic                  ctx_done;
+  place_ctx_rsp_t        ctx_rsp;
+  logic                  ack_valid;
+  logic                  ack_ready;
+  ack_req_t              ack;
+  logic                  rd_req_valid;
+  logic                  rd_req_ready;
+  buf_read_req_t         rd_req;
+  logic                  rd_rsp_valid;
+  logic                  rd_rsp_ready;
+  buf_read_rsp_t         rd_rsp;
+  logic                  free_valid;
+  logic                  free_ready;
+  buf_desc_req_t         free_req;
+  logic           [ 1:0] wr_req_valid;
+  logic           [ 1:0] wr_req_ready;
+  axi_wr_req_t           wr_req           [2];
+  logic           [ 1:0] wr_beat_valid;
+  logic           [ 1:0] wr_beat_ready;
+  axi_wr_beat_t          wr_beat          [2];
+  logic           [ 1:0] wr_rsp_valid;
+  axi_wr_rsp_t           wr_rsp;
+  logic                  rd_axi_valid;
+  logic                  rd_axi_ready;
+  axi_rd_req_t           rd_axi;
+  logic                  rd_axi_rsp_valid;
+  axi_rd_rsp_t           rd_axi_rsp;
+  logic                  stale;
+  logic           [31:0] rc_prod;
+  logic           [31:0] rc_cons = '0;
+
+  flt_place #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_ni),
+      .init_done_o       (init_done),
+      .tick_i            (1'b0),
+      .rc_ring_i         ('{base: RcBase, log2_entries: 5'(RcLog2)}),
+      .ex_ring_i         ('0),
+      .pr_ring_i         ('0),
+      .rc_cons_i         (rc_cons),
+      .ex_prod_i         ('0),
+      .pr_prod_i         ('0),
+      .rc_prod_o         (rc_prod),
+      .ex_cons_o         (),
+      .pr_cons_o         (),
+      .irq_mod_count_i   (16'd1),
+      .irq_mod_time_i    (16'd0),
+      .spec_valid_i      (spec_valid),
+      .spec_i            (spec),
+      .progress_valid_i  (progress_valid),
+      .progress_i        (progress),
+      .dec_valid_i       (dec_valid),
+      .dec_i             (dec),
+      .buf_valid_i       (buf_valid),
+      .buf_i             (buf_data),
+      .ack_valid_i       (ack_req_valid),
+      .ack_i             (ack_req),
+      .exc_valid_i       (1'b0),
+      .exc_i             ('0),
+      .exc_credit_o      (),
+      .other_valid_o     (other_valid),
+      .other_ready_i     (other_ready),
+      .other_o           (other),
+      .credit_valid_i    (credit_valid),
+      .credit_ready_o    (credit_ready),
+      .credit_i          (credit),
+      .pass_valid_i      (1'b0),
+      .pass_ready_o      (),
+      .pass_i            ('0),
+      .ctx_valid_i       (ctx_valid),
+      .ctx_ready_o       (ctx_ready),
+      .ctx_i             (ctx),
+      .ctx_done_o        (ctx_done),
+      .ctx_rsp_o         (ctx_rsp),
+      .ack_valid_o       (ack_valid),
+      .ack_ready_i       (ack_ready),
+      .ack_o             (ack),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_ready_i    (rd_req_ready),
+      .rd_req_o          (rd_req),
+      .rd_rsp_valid_i    (rd_rsp_valid),
+      .rd_rsp_ready_o    (rd_rsp_ready),
+      .rd_rsp_i          (rd_rsp),
+      .free_valid_o      (free_valid),
+      .free_ready_i      (free_ready),
+      .free_o            (free_req),
+      .wr_req_valid_o    (wr_req_valid),
+      .wr_req_ready_i    (wr_req_ready),
+      .wr_req_o          (wr_req),
+      .wr_beat_valid_o   (wr_beat_valid),
+      .wr_beat_ready_i   (wr_beat_ready),
+      .wr_beat_o         (wr_beat),
+      .wr_rsp_valid_i    (wr_rsp_valid),
+      .wr_rsp_i          (wr_rsp),
+      .rd_axi_valid_o    (rd_axi_valid),
+      .rd_axi_ready_i    (rd_axi_ready),
+      .rd_axi_o          (rd_axi),
+      .rd_axi_rsp_valid_i(rd_axi_rsp_valid),
+      .rd_axi_rsp_i      (rd_axi_rsp),
+      .irq_event_o       (),
+      .err_event_o       (),
+      .stale_o           (stale)
+  );
+
+  // KNOBS
+  int unsigned axi_ready_percent = 100;
+  int unsigned b_latency_min = 16;
+  int unsigned b_latency_max = 16;
+  int unsigned read_ready_percent = 100;
+  int unsigned free_ready_percent = 100;
+  int unsigned ack_ready_percent = 100;
+  int unsigned other_ready_percent = 100;
+  int unsigned immediate_percent = 50;  // ACK requests marked immediate
+  int unsigned header_bytes = 66;  // headers ahead of the payload, 54 without TCP options
+  int unsigned cons_delay = 0;  // cycles before the host consumes a completion record
+  int unsigned resume_delay = 200;  // cycles from a placement failure to the resume
+  bit hold_b = 1'b0;  // write responses held back
+
+  // STATE OF THE MODEL
+  conn_model_t model[int];
+  int unsigned stale_seen = 0;
+  int unsigned stale_expected = 0;
+  int unsigned acks_total = 0;
+  int unsigned cmpl_total = 0;
+  int unsigned frames_sent = 0;
+  int unsigned frees_total = 0;
+  int unsigned latency_max = 0;
+  int unsigned latency_count = 0;
+  int unsigned rollbacks = 0;
+  bit checks_on = 1'b1;
+  int probe_conn = -1;  // completions of this connection are timed from the last beat
+  logic [31:0] probe_end;
+  int unsigned probe_cycle;
+  int unsigned fault_percent = 0;  // random SLVERR on ring bursts
+  longint forbidden_lo = 0;  // no ring write may touch [lo, hi)
+  longint forbidden_hi = 0;
+  int cap_conn = -1;  // no ACK or completion of this connection may pass cap_seq
+  logic [31:0] cap_seq;
+  int old_gen[int];  // generation being removed, its completions still allowed
+  bit credits_off = 1'b0;  // the host holds its receive credits back
+  int unsigned reset_epoch = 0;
+  bit stop_traffic = 1'b0;
+  bit verbose = 1'b0;
+  int unsigned commit_extra = 0;  // added to every decision delay
+  int unsigned inorder_jobs = 0;  // segments placed from a job made at their commit
+
+  always @(posedge clk) if (rst_ni && dut.u_front.dec_inorder) inorder_jobs++;
+
+  always @(posedge clk) begin
+    if (verbose && rst_ni && cycle % 50 == 0) begin
+      int used;
+      used = 0;
+      for (int i = 0; i < 32; i++) if (dut.u_table.entries[i].valid) used++;
+      $display(
+          "%0d: entries %0d jobs free %0d issue %0d mover out %0d rsp q %0d msg q %0d b0 %0d b1 %0d",
+          cycle, used, dut.u_table.job_free_count_o, dut.u_issue.issue_count_o,
+          dut.u_move.outstanding_q, dut.u_confirm.u_rsp_fifo.count_o,
+          dut.u_confirm.u_msg_fifo.count_o, b_queue[0].size(), b_queue[1].size());
+    end
+  end
+
+  always @(posedge clk) if (rst_ni && stale) stale_seen++;
+
+  // BUFFERS
+  // Each buffer is free, holds a frame waiting for its decision, or is decided and waiting for its free.
+  typedef enum int {
+    BUF_FREE,
+    BUF_FRAME,
+    BUF_DECIDED,
+    BUF_HOST
+  } buf_state_e;
+
+  buf_state_e       buf_state    [Bufs];
+  logic       [7:0] buf_bytes    [Bufs]                           [$];
+  int               buf_free_list[   $];
+  bit               read_error_at[longint];  // buffer * 256 + row
+
+  task automatic reset_buffers();
+    buf_free_list.delete();
+    for (int b = 0; b < Bufs; b++) begin
+      buf_state[b] = BUF_FREE;
+      buf_bytes[b].delete();
+      buf_free_list.push_back(b);
+    end
+    buf_free_list.shuffle();
+    read_error_at.delete();
+  endtask
+
+  // FRAMES
+  typedef struct {
+    int          conn;
+    int          gen;
+    logic [31:0] seq;
+    int          len;
+    bit          corrupt;
+    bit          speculate;
+    bit          immediate;
+    int          bad_row;
+    int          buffer;
+    int unsigned last_cycle;
+  } frame_t;
+
+  frame_t frame_queue        [$];
+  frame_t commit_queue       [$];
+  int     spec_percent = 100;
+
+  // INGRESS
+  // One port, frames back to back. The header event follows the third beat, the decision comes
+  // CommitDelay cycles after the last beat.
+  initial begin
+    spec_valid = 1'b0;
+    progress_valid = 1'b0;
+    spec = '0;
+    progress = '0;
+  end
+
+  task automatic ingress_run();
+    forever begin
+      frame_t frame;
+      int total;
+      int beats;
+      int offset;
+      int unsigned epoch;
+      // Frames follow each other with no idle cycle; the port goes quiet only when none waits
+      if (frame_queue.size() == 0 || !init_done || !rst_ni || buf_free_list.size() == 0) begin
+        @(negedge clk);
+        progress_valid = 1'b0;
+        spec_valid = 1'b0;
+        while (frame_queue.size() == 0 || !init_done || !rst_ni) @(posedge clk);
+      end
+      epoch = reset_epoch;
+      frame = frame_queue.pop_front();
+      while (buf_free_list.size() == 0) @(posedge clk);
+      frame.buffer = buf_free_list.pop_front();
+      buf_state[frame.buffer] = BUF_FRAME;
+      for (int row = 0; row < 144; row++)
+      read_error_at.delete(longint'(frame.buffer) * 256 + longint'(row));
+      if (frame.bad_row >= 0)
+        read_error_at[longint'(frame.buffer)*256+longint'(frame.bad_row)] = 1'b1;
+      buf_bytes[frame.buffer].delete();
+      offset = header_bytes;
+      for (int i = 0; i < offset; i++) buf_bytes[frame.buffer].push_back(8'(i));
+      for (int i = 0; i < frame.len; i++) begin
+        logic [31:0] seq;
+        seq = frame.seq + 32'(i);
+        buf_bytes[frame.buffer].push_back(frame.corrupt ? corrupt_byte(frame.conn, seq
+                                          ) : stream_byte(frame.conn, seq));
+      end
+      for (int i = 0; i < 4; i++) buf_bytes[frame.buffer].push_back(8'hFC);
+      total = buf_bytes[frame.buffer].size();
+      while (buf_bytes[frame.buffer].size() % 64 != 0) buf_bytes[frame.buffer].push_back(8'h00);
+      beats = (total + 31) / 32;
+      for (int beat = 0; beat < beats; beat++) begin
+        @(negedge clk);
+        progress_valid = 1'b1;
+        progress = '{
+            port: 2'd0,
+            buffer: buf_num_t'(frame.buffer),
+            bytes: frame_len_t'((beat + 1) * 32 > total ? total : (beat + 1) * 32),
+            last: beat == beats - 1
+        };
+        spec_valid = 1'b0;
+        if (beat == (beats > 3 ? 3 : beats - 1) && frame.speculate) begin
+          spec_valid = 1'b1;
+          spec = '{
+              conn: '{gen: gen_t'(frame.gen), id: conn_id_t'(frame.conn)},
+              port: 2'd0,
+              buffer: '{pool: 2'd0, num: buf_num_t'(frame.buffer)},
+              seq: frame.seq,
+              payload_offset: 8'(offset),
+              payload_len: frame_len_t'(frame.len),
+              plain: 1'b1
+          };
+        end
+      end
+      if (epoch != reset_epoch) continue;
+      frame.last_cycle = cycle + 1;
+      frames_sent++;
+      if (frame.conn == probe_conn && !frame.corrupt) begin
+        probe_end   = frame.seq + 32'(frame.len);
+        probe_cycle = cycle;
+      end
+      commit_queue.push_back(frame);
+    end
+  endtask
+
+  // CONNECTION PIPELINE MODEL
+  // Decides every frame in order, at most one decision every two cycles, from the rules of the
+  // connection pipeline: in order and clean completes, anything else is dropped.
+  conn_other_t other_queue[$];
+  int unsigned last_decision = 0;
+
+  initial begin
+    dec_valid = 1'b0;
+    buf_valid = 1'b0;
+    ack_req_valid = 1'b0;
+    dec = '0;
+    buf_data = '0;
+    ack_req = '0;
+    other_ready = 1'b0;
+  end
+
+  task automatic decide_frame(frame_t frame);
+    conn_decision_t d;
+    logic [31:0] end_seq;
+    bit complete;
+    d = '0;
+    end_seq = frame.seq + 32'(frame.len);
+    d.kind = EV_COMMIT;
+    d.conn = '{gen: gen_t'(frame.gen), id: conn_id_t'(frame.conn)};
+    d.seq = frame.seq;
+    d.end_seq = end_seq;
+    d.payload_offset = 8'(header_bytes);
+    d.payload_len = frame_len_t'(frame.len);
+    d.buffer = '{
+        dropped: 1'b0,
+        provisional: 1'b0,
+        buffer: '{pool: 2'd0, num: buf_num_t'(frame.buffer)},
+        length: frame_len_t'(frame.len + header_bytes + 4)
+    };
+    complete = 1'b0;
+    if (!model.exists(
+            frame.conn
+        ) || !model[frame.conn].installed || model[frame.conn].gen != frame.gen) begin
+      d.outcome = DEC_STALE;
+    end else if (frame.corrupt) begin
+      d.outcome = DEC_REJECT;
+    end else if (model[frame.conn].paused) begin
+      d.outcome = DEC_STOPPED;
+    end else if (seq_diff(
+            frame.seq, model[frame.conn].rcv_nxt
+        ) <= 0 && seq_diff(
+            end_seq, model[frame.conn].rcv_nxt
+        ) > 0 && seq_diff(
+            end_seq, model[frame.conn].credit
+        ) <= (1 << model[frame.conn].ring_log2)) begin
+      d.outcome = DEC_COMPLETE;
+      complete = 1'b1;
+      model[frame.conn].rcv_nxt = end_seq;
+    end else begin
+      d.outcome = DEC_EXC_DROP;
+    end
+    if (model.exists(frame.conn) && d.outcome != DEC_STALE) d.rcv_nxt = model[frame.conn].rcv_nxt;
+    if (!complete && model.exists(frame.conn) && model[frame.conn].gen == frame.gen) begin
+      model[frame.conn].next_send = model[frame.conn].rcv_nxt;
+    end
+    dec_valid = 1'b1;
+    dec = d;
+    buf_valid = 1'b1;
+    buf_data = '{buffer: d.buffer.buffer, keep: complete};
+    buf_state[frame.buffer] = BUF_DECIDED;
+    ack_req_valid = complete;
+    ack_req = '0;
+    ack_req.conn = d.conn;
+    ack_req.ack = end_seq;
+    ack_req.immediate = frame.immediate;
+    ack_req.window = 16'hFFFF;
+    if (complete) begin
+      model[frame.conn].newest_request = end_seq;
+      model[frame.conn].request_open   = 1'b1;
+    end
+  endtask
+
+  task automatic decide_other(conn_other_t event_in);
+    conn_decision_t d;
+    d = '0;
+    d.kind = event_in.kind;
+    d.conn = event_in.conn;
+    d.seq = event_in.seq;
+    d.end_seq = event_in.seq;
+    if (!model.exists(event_in.conn.id) || model[event_in.conn.id].gen != event_in.conn.gen) begin
+      d.outcome = DEC_STALE;
+    end else if (event_in.kind == EV_CREDIT) begin
+      d.outcome = DEC_CREDIT;
+      d.rcv_nxt = model[event_in.conn.id].rcv_nxt;
+    end else begin
+      int c;
+      c = event_in.conn.id;
+      d.outcome = DEC_ROLLBACK;
+      if (seq_diff(event_in.seq, model[c].rcv_nxt) > 0)
+        fail($sformatf("rollback of %0d above rcv_nxt", c));
+      if (seq_diff(event_in.seq, model[c].confirmed) < 0)
+        fail($sformatf("rollback of %0d below confirmed", c));
+      model[c].rcv_nxt = event_in.seq;
+      model[c].next_send = event_in.seq;
+      // The rollback empties the ACK gate
+      model[c].request_open = 1'b0;
+      model[c].newest_request = event_in.seq;
+      model[c].ack_repeat_ok = 1'b1;
+      rollbacks++;
+      if (event_in.kind == EV_PLACE_FAIL) begin
+        model[c].paused = 1'b1;
+        model[c].errors_seen++;
+        fork
+          begin
+            int unsigned wait_cycles;
+            wait_cycles = resume_delay;
+            repeat (wait_cycles) @(posedge clk);
+            model[c].paused = 1'b0;
+          end
+        join_none
+      end
+      d.rcv_nxt = event_in.seq;
+    end
+    dec_valid = 1'b1;
+    dec = d;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_ni) other_ready <= 1'b0;
+    else other_ready <= $urandom_range(99) < other_ready_percent;
+    if (rst_ni && other_valid && other_ready) begin
+      other_queue.push_back(other);
+      if (verbose && other.kind != EV_CREDIT)
+        $display(
+            "%0d: event %0d conn %0d seq %0d",
+            cycle,
+            other.kind,
+            other.conn.id,
+            model.exists(
+                other.conn.id
+            ) ? other.seq - model[other.conn.id].irs : 0
+        );
+    end
+  end
+
+  task automatic decision_run();
+    forever begin
+      @(negedge clk);
+      dec_valid = 1'b0;
+      buf_valid = 1'b0;
+      ack_req_valid = 1'b0;
+      if (!rst_ni || cycle - last_decision < 2) continue;
+      if (commit_queue.size() != 0 && cycle >= commit_queue[0].last_cycle + CommitDelay + commit_extra) begin
+        decide_frame(commit_queue.pop_front());
+        last_decision = cycle;
+      end else if (other_queue.size() != 0) begin
+        decide_other(other_queue.pop_front());
+        last_decision = cycle;
+      end
+    end
+  endtask
+
+  // SEGMENT BUFFER READS
+  typedef struct {
+    buf_read_rsp_t rsp;
+    int unsigned   due;
+  } read_rsp_t;
+
+  read_rsp_t read_queue[$];
+
+  initial begin
+    rd_rsp_valid = 1'b0;
+    rd_rsp = '0;
+    rd_req_ready = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      read_queue.delete();
+      rd_req_ready <= 1'b0;
+      rd_rsp_valid <= 1'b0;
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        read_rsp_t item;
+        int b;
+        b = int'(rd_req.num);
+        if (buf_state[b] == BUF_FREE) fail($sformatf("read of free buffer %0d", b));
+        item.rsp = '0;
+        item.rsp.tag = rd_req.tag;
+        for (int i = 0; i < 64; i++) begin
+          int index;
+          index = int'(rd_req.row) * 64 + i;
+          item.rsp.data[i*8+:8] = index < buf_bytes[b].size() ? buf_bytes[b][index] : 8'h00;
+        end
+        item.rsp.uncorrectable = read_error_at.exists(longint'(b) * 256 + longint'(rd_req.row));
+        item.due = cycle + 5;
+        read_queue.push_back(item);
+      end
+      rd_req_ready <= $urandom_range(99) < read_ready_percent;
+      if (!rd_rsp_valid || rd_rsp_ready) begin
+        if (read_queue.size() != 0 && read_queue[0].due <= cycle) begin
+          rd_rsp_valid <= 1'b1;
+          rd_rsp <= read_queue.pop_front().rsp;
+        end else begin
+          rd_rsp_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // BUFFER FREES
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      free_ready <= 1'b0;
+    end else begin
+      if (free_valid && free_ready) begin
+        int b;
+        b = int'(free_req.num);
+        frees_total++;
+        if (free_req.op != DESC_FREE || free_req.expected.kind != OWN_INFLIGHT)
+          fail("free request form");
+        if (buf_state[b] != BUF_DECIDED)
+          fail($sformatf("free of buffer %0d in state %0d", b, buf_state[b]));
+        buf_state[b] = BUF_FREE;
+        buf_free_list.push_back(b);
+      end
+      free_ready <= $urandom_range(99) < free_ready_percent;
+    end
+  end
+
+  // HOST MEMORY
+  // Writes of each client answer in order after a random latency. A burst that meets a planned
+  // fault answers SLVERR and leaves marker bytes.
+  logic   [7:0] memory          [longint];
+  longint       fault_addr      [$];
+  int           fault_count = 0;
+
+  typedef struct {
+    axi_wr_req_t req;
+    int          beats_seen;
+  } open_burst_t;
+
+  typedef struct {
+    axi_wr_rsp_t rsp;
+    int          client;
+    int unsigned due;
+    longint      addr;
+  } b_item_t;
+
+  open_burst_t       open_bursts       [2]           [$];
+  b_item_t           b_queue           [2]           [$];
+  int unsigned       last_due          [2];
+  int                open_count        [2] = '{0, 0};
+  logic        [1:0] beat_allowed = '0;
+
+  // Like the AXI manager, W beats are taken only for a burst whose address was taken
+  for (genvar client = 0; client < 2; client++) begin : g_beat_ready
+    assign wr_beat_ready[client] = beat_allowed[client] && open_count[client] != 0;
+  end
+
+  initial begin
+    wr_req_ready = '0;
+    wr_rsp_valid = '0;
+    wr_rsp = '0;
+    rd_axi_ready = 1'b0;
+    rd_axi_rsp_valid = 1'b0;
+    rd_axi_rsp = '0;
+  end
+
+  function automatic bit planned_fault(longint addr);
+    for (int i = 0; i < fault_addr.size(); i++) begin
+      if (fault_addr[i] == addr) begin
+        fault_addr.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      for (int client = 0; client < 2; client++) begin
+        open_bursts[client].delete();
+        b_queue[client].delete();
+        last_due[client]   = 0;
+        open_count[client] = 0;
+      end
+      wr_req_ready <= '0;
+      beat_allowed <= '0;
+      wr_rsp_valid <= '0;
+    end else begin
+      wr_rsp_valid <= '0;
+      for (int client = 0; client < 2; client++) begin
+        if (wr_req_valid[client] && wr_req_ready[client]) begin
+          open_bursts[client].push_back('{req: wr_req[client], beats_seen: 0});
+          if (client == 0 && 64'(wr_req[client].addr[11:0]) + 64'(wr_req[client].len + 1) * 32 > 4096 + 31)
+            fail("ring burst crosses 4 KiB");
+        end
+        if (wr_beat_valid[client] && wr_beat_ready[client]) begin
+          open_burst_t head;
+          longint base;
+          if (open_bursts[client].size() == 0) begin
+            fail("W beat before its address");
+          end else begin
+            head = open_bursts[client][0];
+            base = longint'(head.req.addr & ~64'h1F) + longint'(head.beats_seen) * 32;
+            for (int i = 0; i < 32; i++) begin
+              if (wr_beat[client].strb[i]) memory[base+i] = wr_beat[client].data[i*8+:8];
+            end
+            if (client == 1) decode_record(base, wr_beat[client]);
+            if (client == 0 && base + 32 > forbidden_lo && base < forbidden_hi) begin
+              for (int i = 0; i < 32; i++) begin
+                if (wr_beat[client].strb[i] && base + i >= forbidden_lo && base + i < forbidden_hi)
+                  fail($sformatf("ring write at %0h outside the window", base + i));
+              end
+            end
+            open_bursts[client][0].beats_seen++;
+            if (open_bursts[client][0].beats_seen == int'(head.req.len) + 1) begin
+              b_item_t item;
+              bit bad;
+              int unsigned latency;
+              bad = client == 0 &&
+                  (planned_fault(longint'(head.req.addr)) || $urandom_range(999) < fault_percent);
+              if (bad) begin
+                fault_count++;
+                for (int i = 0; i < 32; i++) memory[longint'(head.req.addr)+i] = 8'hEE;
+              end
+              latency = $urandom_range(b_latency_max, b_latency_min);
+              item.rsp = '{tag: head.req.tag, resp: bad ? RESP_SLVERR : RESP_OKAY};
+              item.client = client;
+              item.addr = longint'(head.req.addr);
+              item.due = cycle + latency > last_due[client] ? cycle + latency : last_due[client];
+              last_due[client] = item.due;
+              b_queue[client].push_back(item);
+              open_bursts[client].pop_front();
+            end
+          end
+        end
+        wr_req_ready[client] <= $urandom_range(99) < axi_ready_percent;
+        beat_allowed[client] <= $urandom_range(99) < axi_ready_percent;
+        open_count[client] = open_bursts[client].size();
+      end
+      // One response a cycle on the shared bus, client 1 first
+      begin
+        bit sent;
+        sent = 1'b0;
+        for (int client = 1; client >= 0; client--) begin
+          if (!sent && !hold_b && b_queue[client].size() != 0 && b_queue[client][0].due <= cycle) begin
+            wr_rsp_valid[client] <= 1'b1;
+            wr_rsp <= b_queue[client][0].rsp;
+            b_queue[client].pop_front();
+            sent = 1'b1;
+          end
+        end
+      end
+      rd_axi_ready <= 1'b1;
+      rd_axi_rsp_valid <= 1'b0;
+    end
+  end
+
+  // RING BYTES
+  function automatic longint ring_addr(int c, logic [31:0] seq);
+    logic [31:0] offset;
+    offset = (seq - model[c].irs - 1) & ((32'd1 << model[c].ring_log2) - 1);
+    return model[c].ring_base + longint'(offset);
+  endfunction
+
+  // Checks ring bytes up to the given sequence and moves the checked mark
+  task automatic verify_ring(int c, logic [31:0] upto, string what);
+    int bad;
+    bad = 0;
+    if (seq_diff(upto, model[c].verified) <= 0) return;
+    for (logic [31:0] seq = model[c].verified; seq != upto; seq++) begin
+      longint addr;
+      addr = ring_addr(c, seq);
+      if (!memory.exists(addr) || memory[addr] != stream_byte(c, seq)) begin
+        if (bad < 3)
+          fail($sformatf("%s of connection %0d covers bad ring byte at sequence %0d", what, c, seq
+               ));
+        bad++;
+      end
+    end
+    model[c].verified = upto;
+  endtask
+
+  // COMPLETION RECORDS
+  // The host consumes each record and credits the ring up to its confirmed sequence.
+  doorbell_t credit_queue[$];
+
+  task automatic decode_record(longint base, axi_wr_beat_t beat);
+    int c;
+    int gen;
+    logic [3:0] flags;
+    logic [31:0] confirmed;
+    logic [31:0] digest[2];
+    logic [31:0] digest_end[2];
+    if (base < RcBase || base >= RcBase + (longint'(1) << (RcLog2 + 5))) return;
+    c = int'({beat.data[15:8], beat.data[7:0]});
+    gen = int'(beat.data[23:16]);
+    flags = beat.data[27:24];
+    confirmed = beat.data[63:32];
+    digest[0] = beat.data[127:96];
+    digest_end[0] = beat.data[159:128];
+    digest[1] = beat.data[191:160];
+    digest_end[1] = beat.data[223:192];
+    cmpl_total++;
+    if (!checks_on) return;
+    if (!model.exists(c)) begin
+      fail($sformatf("completion of unknown connection %0d", c));
+      return;
+    end
+    if (old_gen.exists(c) && gen == old_gen[c]) return;
+    if (c == cap_conn && seq_diff(confirmed, cap_seq) > 0)
+      fail($sformatf("completion of %0d passes %0d", c, cap_seq));
+    if (gen != model[c].gen) begin
+      fail($sformatf(
+           "completion of connection %0d with generation %0d, expected %0d", c, gen, model[c].gen));
+      return;
+    end
+    model[c].completions++;
+    if (seq_diff(confirmed, model[c].rcv_nxt) > 0)
+      fail($sformatf("completion of %0d passes rcv_nxt", c));
+    if (seq_diff(confirmed, model[c].confirmed) < 0 && !flags[0]) begin
+      fail($sformatf("confirmed of %0d went back from %0d to %0d", c, model[c].confirmed, confirmed
+           ));
+    end
+    verify_ring(c, confirmed, "completion");
+    if (c == probe_conn && confirmed == probe_end) begin
+      int unsigned latency;
+      latency = cycle - probe_cycle;
+      latency_count++;
+      if (latency > latency_max) latency_max = latency;
+    end
+    model[c].confirmed = confirmed;
+    if (flags[0]) begin
+      if (model[c].errors_seen == 0)
+        fail($sformatf("ERROR completion of %0d without a failure", c));
+      else model[c].errors_seen--;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (flags[1+k]) begin
+        if (!model[c].range_valid[k] || model[c].range_done[k]) begin
+          fail($sformatf("digest %0d of %0d not expected", k, c));
+        end else begin
+          model[c].range_done[k] = 1'b1;
+          model[c].range_late[k] = flags[3];
+          if (digest_end[k] != model[c].range_end[k])
+            fail($sformatf("digest %0d end of %0d", k, c));
+          if (!flags[3] && digest[k] != stream_crc(
+                  c, model[c].range_start[k], model[c].range_end[k]
+              )) begin
+            fail($sformatf(
+                 "digest %0d of %0d is %08x, expected %08x",
+                 k,
+                 c,
+                 digest[k],
+                 stream_crc(
+                     c, model[c].range_start[k], model[c].range_end[k]
+                 )
+                 ));
+          end
+        end
+      end
+    end
+    if (!credits_off) credit_queue.push_back('{id: conn_id_t'(c), value: confirmed});
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_ni) rc_cons <= '0;
+    else if (rc_cons != rc_prod && (cons_delay == 0 || $urandom_range(cons_delay) == 0))
+      rc_cons <= rc_cons + 1;
+  end
+
+  // CREDITS
+  initial begin
+    credit_valid = 1'b0;
+    credit = '0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      credit_valid <= 1'b0;
+      credit_queue.delete();
+    end else begin
+      if (credit_valid && credit_ready) begin
+        credit_valid <= 1'b0;
+        if (model.exists(credit.id) && seq_diff(credit.value, model[credit.id].credit) > 0)
+          model[credit.id].credit = credit.value;
+      end
+      if ((!credit_valid || credit_ready) && credit_queue.size() != 0) begin
+        credit_valid <= 1'b1;
+        credit <= credit_queue.pop_front();
+      end
+    end
+  end
+
+  // ACKS
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      ack_ready <= 1'b0;
+    end else begin
+      if (ack_valid && ack_ready && checks_on) begin
+        int c;
+        c = int'(ack.conn.id);
+        acks_total++;
+        if (verbose)
+          $display(
+              "%0d: ACK %0d conn %0d", cycle, ack.ack - (model.exists(c) ? model[c].irs : 0), c
+          );
+        if (!model.exists(c)) begin
+          fail("ACK of unknown connection");
+        end else if (ack.conn.gen != gen_t'(model[c].gen)) begin
+          if (!old_gen.exists(c) || ack.conn.gen != gen_t'(old_gen[c]))
+            fail($sformatf("ACK of %0d with old generation", c));
+        end else begin
+          if (seq_diff(ack.ack, model[c].rcv_nxt) > 0)
+            fail($sformatf("ACK of %0d passes rcv_nxt", c));
+          if (c == cap_conn && seq_diff(ack.ack, cap_seq) > 0)
+            fail($sformatf("ACK of %0d passes %0d", c, cap_seq));
+          verify_ring(c, ack.ack, "ACK");
+          if (ack.ack == model[c].last_ack && model[c].acks != 0 && !model[c].ack_repeat_ok) begin
+            fail($sformatf("ACK %0d of %0d repeated", ack.ack - model[c].irs, c));
+          end
+          model[c].ack_repeat_ok = 1'b0;
+          model[c].last_ack = ack.ack;
+          model[c].acks++;
+          if (seq_diff(ack.ack, model[c].newest_request) >= 0) model[c].request_open = 1'b0;
+        end
+      end
+      ack_ready <= $urandom_range(99) < ack_ready_percent;
+    end
+  end
+
+  // CONTEXT COMMANDS
+  initial begin
+    ctx_valid = 1'b0;
+    ctx = '0;
+  end
+
+  task automatic ctx_command(place_ctx_cmd_t command, output logic [31:0] confirmed);
+    @(negedge clk);
+    ctx_valid = 1'b1;
+    ctx = command;
+    do @(posedge clk); while (!(ctx_valid && ctx_ready));
+    @(negedge clk);
+    ctx_valid = 1'b0;
+    while (!ctx_done) @(posedge clk);
+    confirmed = ctx_rsp.confirmed;
+    if (ctx_rsp.id != command.conn.id || ctx_rsp.op != command.op) fail("context response");
+  endtask
+
+  task automatic install(int c, int ring_log2, logic [31:0] irs);
+    place_ctx_cmd_t command;
+    logic [31:0] confirmed;
+    int gen;
+    gen = model.exists(c) ? (model[c].gen + 1) % 16 : 1;
+    model[c] = '{default: 0};
+    model[c].installed = 1'b1;
+    model[c].gen = gen;
+    model[c].irs = irs;
+    model[c].rcv_nxt = irs + 1;
+    model[c].next_send = irs + 1;
+    model[c].confirmed = irs + 1;
+    model[c].verified = irs + 1;
+    model[c].last_ack = irs + 1;
+    model[c].newest_request = irs + 1;
+    model[c].credit = irs + 1;
+    model[c].ring_log2 = ring_log2;
+    model[c].ring_base = RingArea + longint'(c) * (longint'(1) << 30);
+    command = '0;
+    command.op = PCTX_INSTALL;
+    command.conn = '{gen: gen_t'(gen), id: conn_id_t'(c)};
+    command.ring_base = model[c].ring_base;
+    command.ring_log2 = 5'(ring_log2);
+    command.irs = irs;
+    command.rcv_nxt = irs + 1;
+    command.credit = irs + 1;
+    ctx_command(command, confirmed);
+    if (confirmed != irs + 1) fail("install confirmed");
+  endtask
+
+  task automatic set_ranges(int c, bit valid0, logic [31:0] s0, logic [31:0] e0, bit valid1,
+                            logic [31:0] s1, logic [31:0] e1);
+    place_ctx_cmd_t command;
+    logic [31:0] confirmed;
+    command = '0;
+    command.op = PCTX_DIGEST;
+    command.conn = '{gen: gen_t'(model[c].gen), id: conn_id_t'(c)};
+    command.digest_valid = {valid1, valid0};
+    command.digest_start = {s1, s0};
+    command.digest_end = {e1, e0};
+    model[c].range_valid[0] = valid0;
+    model[c].range_start[0] = s0;
+    model[c].range_end[0] = e0;
+    model[c].range_valid[1] = valid1;
+    model[c].range_start[1] = s1;
+    model[c].range_end[1] = e1;
+    model[c].range_done[0] = 1'b0;
+    model[c].range_done[1] = 1'b0;
+    ctx_command(command, confirmed);
+  endtask
+
+  task automatic remove(int c, output logic [31:0] confirmed);
+    place_ctx_cmd_t command;
+    model[c].gen = (model[c].gen + 1) % 16;
+    model[c].installed = 1'b0;
+    command = '0;
+    command.op = PCTX_REMOVE;
+    command.conn = '{gen: gen_t'(model[c].gen), id: conn_id_t'(c)};
+    ctx_command(command, confirmed);
+  endtask
+
+  // TRAFFIC
+  task automatic send(int c, logic [31:0] seq, int len, bit corrupt = 1'b0, bit speculate = 1'b1,
+                      bit immediate = 1'b1, int bad_row = -1);
+    frame_t frame;
+    frame = '{
+        conn: c,
+        gen: model[c].gen,
+        seq: seq,
+        len: len,
+        corrupt: corrupt,
+        speculate: speculate,
+        immediate: immediate,
+        bad_row: bad_row,
+        buffer: 0,
+        last_cycle: 0
+    };
+    frame_queue.push_back(frame);
+  endtask
+
+  // Sends the next in-order segment of a connection, within the credit window
+  task automatic send_next(int c, int len, bit corrupt = 1'b0);
+    int room;
+    room = seq_diff(model[c].credit + (32'd1 << model[c].ring_log2), model[c].next_send);
+    if (room <= 0) return;
+    if (len > room) len = room;
+    send(c, model[c].next_send, len, corrupt, $urandom_range(99) < spec_percent, $urandom_range(99
+         ) < immediate_percent);
+    if (!corrupt) model[c].next_send += 32'(len);
+  endtask
+
+  function automatic bit idle();
+    return frame_queue.size() == 0 && commit_queue.size() == 0 && other_queue.size() == 0;
+  endfunction
+
+  task automatic wait_idle(int unsigned extra = 300);
+    while (!idle()) @(posedge clk);
+    repeat (extra) @(posedge clk);
+  endtask
+
+  // Every installed connection ends with its stream confirmed, completed and acknowledged
+  task automatic check_settled(string where);
+    int unsigned start;
+    bit open;
+    // Delayed requests leave by the sweep, which scans every connection within 4 * Conns cycles
+    start = cycle;
+    do begin
+      open = 1'b0;
+      foreach (model[c]) if (model[c].installed && model[c].request_open) open = 1'b1;
+      if (open) @(posedge clk);
+    end while (open && cycle - start < 8 * Conns + 500);
+    foreach (model[c]) begin
+      if (!model[c].installed) continue;
+      if (model[c].confirmed != model[c].rcv_nxt) begin
+        fail($sformatf(
+             "%s: connection %0d confirmed %0d, rcv_nxt %0d",
+             where,
+             c,
+             model[c].confirmed - model[c].irs,
+             model[c].rcv_nxt - model[c].irs
+             ));
+      end
+      if (model[c].request_open) begin
+        fail($sformatf(
+             "%s: connection %0d request %0d unanswered, last ACK %0d",
+             where,
+             c,
+             model[c].newest_request - model[c].irs,
+             model[c].last_ack - model[c].irs
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_buffers(string where);
+    int held;
+    held = 0;
+    for (int b = 0; b < Bufs; b++) if (buf_state[b] != BUF_FREE) held++;
+    if (held != 0) fail($sformatf("%s: %0d buffers not freed", where, held));
+  endtask
+
+  // Runs traffic until the peer has pushed each connection's stream to the given length
+  task automatic stream(int conns[$], int unsigned bytes_each, int min_len, int max_len,
+                        int corrupt_percent = 0);
+    bit busy;
+    do begin
+      if (stop_traffic) return;
+      busy = 1'b0;
+      foreach (conns[i]) begin
+        int c;
+        c = conns[i];
+        if (seq_diff(model[c].rcv_nxt, model[c].irs + 1) < int'(bytes_each)) busy = 1'b1;
+      end
+      if (frame_queue.size() < 4) begin
+        int c;
+        c = conns[$urandom_range(conns.size()-1)];
+        if (seq_diff(
+                model[c].next_send, model[c].irs + 1
+            ) < int'(bytes_each) && !model[c].paused) begin
+          send_next(c, $urandom_range(max_len, min_len), $urandom_range(99) < corrupt_percent);
+        end
+      end
+      @(posedge clk);
+    end while (busy);
+  endtask
+
+  `include "tb_place_tests.svh"
+
+  // MAIN
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    reset_buffers();
+    #1 rst_ni = 1'b0;
+    repeat (5) @(posedge clk);
+    // An install presented in the first cycle after reset waits for the context clear
+    fork
+      ingress_run();
+      decision_run();
+    join_none
+    @(negedge clk);
+    rst_ni = 1'b1;
+    run_test(test_name);
+    $display("counts: %0d rollbacks, %0d write faults, %0d in-order jobs, %0d stale pulses",
+             rollbacks, fault_count, inorder_jobs, stale_seen);
+    if (errors == 0)
+      $display(
+          "TEST PASSED: %s, %0d frames, %0d completions, %0d ACKs, %0d frees, worst latency %0d",
+          test_name,
+          frames_sent,
+          cmpl_total,
+          acks_total,
+          frees_total,
+          latency_max
+      );
+    else $display("TEST FAILED: %s, %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

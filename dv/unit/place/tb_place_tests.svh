@@ -1,0 +1,580 @@
+// Directed and random cases of the placement testbench, included in tb_place.
+
+// Bursts of a ring still waiting for their write response
+function automatic int writes_open(longint base, int ring_log2);
+  int count;
+  count = 0;
+  foreach (b_queue[0][i]) begin
+    if (b_queue[0][i].addr >= base && b_queue[0][i].addr < base + (longint'(1) << ring_log2))
+      count++;
+  end
+  foreach (open_bursts[0][i]) begin
+    longint addr;
+    addr = longint'(open_bursts[0][i].req.addr);
+    if (addr >= base && addr < base + (longint'(1) << ring_log2)) count++;
+  end
+  return count;
+endfunction
+
+function automatic logic [31:0] at(int c, int offset);
+  return model[c].irs + 1 + 32'(offset);
+endfunction
+
+task automatic finish_case(string where, int unsigned extra = 400);
+  wait_idle(extra);
+  check_settled(where);
+  check_buffers(where);
+endtask
+
+// Waits until a connection has reached a stream offset
+task automatic wait_rcv(int c, int offset);
+  while (seq_diff(model[c].rcv_nxt, at(c, offset)) < 0) @(posedge clk);
+endtask
+
+task automatic test_inorder();
+  int conns[$];
+  install(3, 16, 32'h1000_0000 - 7);
+  conns = '{3};
+  stream(conns, 30000, 1, 1460);
+  finish_case("cut-through");
+  spec_percent = 0;
+  stream(conns, 45000, 1, 1460);
+  finish_case("in-order jobs");
+  spec_percent = 60;
+  stream(conns, 90000, 1, 9000);
+  finish_case("mixed sizes");
+endtask
+
+task automatic test_alternate();
+  int conns[$];
+  for (int c = 5; c < 9; c++) install(c, 16, $urandom());
+  conns = '{5, 6, 7, 8};
+  stream(conns, 20000, 1, 1460);
+  finish_case("alternating");
+  // Back to back on one connection, then strict alternation of two
+  for (int i = 0; i < 40; i++) send_next(5, $urandom_range(200, 1));
+  finish_case("back to back");
+  for (int i = 0; i < 40; i++) send_next(6 + i % 2, $urandom_range(200, 1));
+  finish_case("two alternating");
+endtask
+
+// Unloaded single segments: last beat to completion write
+task automatic test_latency();
+  install(4, 16, 32'hFFFF_F000);
+  probe_conn = 4;
+  for (int i = 0; i < 30; i++) begin
+    send(4, model[4].next_send, $urandom_range(1460, 1), 1'b0, 1'b1, 1'b1);
+    model[4].next_send = frame_queue[$].seq + 32'(frame_queue[$].len);
+    finish_case("latency", 150);
+  end
+  if (latency_count != 30) fail($sformatf("latency measured %0d times", latency_count));
+  if (latency_max > 64)
+    fail($sformatf("last beat to completion write took %0d cycles", latency_max));
+  $display("latency: worst %0d cycles over %0d segments", latency_max, latency_count);
+endtask
+
+// Three-beat frames back to back, above the line rate of 65-byte frames
+task automatic test_linerate(int conn_count, int frames);
+  int unsigned start;
+  int unsigned sent_before;
+  for (int c = 0; c < conn_count; c++) install(c, 16, $urandom());
+  sent_before = frames_sent;
+  start = cycle;
+  for (int i = 0; i < frames; i++) begin
+    int c;
+    c = conn_count == 1 ? 0 : $urandom_range(conn_count - 1);
+    while (frame_queue.size() > 4) @(posedge clk);
+    send_next(c, header_bytes == 54 ? 6 : $urandom_range(8, 1));
+  end
+  while (frames_sent - sent_before < frames) @(posedge clk);
+  $display("line rate: %0d frames over %0d connections in %0d cycles", frames, conn_count,
+           cycle - start);
+  finish_case("line rate", 2000);
+  if (inorder_jobs != 0) fail($sformatf("%0d frames were not speculated", inorder_jobs));
+endtask
+
+// P2: a retransmission that was not speculated commits ahead of a corrupt speculated frame
+task automatic test_p2();
+  int c;
+  c = 10;
+  install(c, 16, 32'h7FFF_FFF0);
+  send(c, at(c, 0), 2000);
+  model[c].next_send = at(c, 2000);
+  finish_case("P2 setup");
+  commit_extra = 60;
+  send(c, at(c, 1000), 2000, 1'b0, 1'b0);
+  send(c, at(c, 2000), 1000, 1'b1, 1'b1);
+  wait_idle(300);
+  commit_extra = 0;
+  model[c].next_send = model[c].rcv_nxt;
+  finish_case("P2");
+  if (model[c].rcv_nxt != at(c, 3000)) fail("P2 stream did not reach 3000");
+  // The same with a clean speculated frame that overlaps the retransmission: its stale job must not
+  // be the one that completes it
+  commit_extra = 60;
+  send(c, at(c, 2000), 2000, 1'b0, 1'b0);
+  send(c, at(c, 3000), 2000, 1'b0, 1'b1);
+  wait_idle(300);
+  commit_extra = 0;
+  model[c].next_send = model[c].rcv_nxt;
+  finish_case("P2 overlap");
+  if (model[c].rcv_nxt != at(c, 5000)) fail("P2 overlap stream did not reach 5000");
+endtask
+
+// P3: a corrupt frame rejected, a stale retransmission and a new speculation, with a digest range
+task automatic test_p3();
+  int c;
+  int conns[$];
+  c = 11;
+  install(c, 16, 32'h0000_0100);
+  set_ranges(c, 1'b1, at(c, 0), at(c, 4000), 1'b0, 0, 0);
+  send(c, at(c, 0), 1000);
+  finish_case("P3 setup");
+  send(c, at(c, 1000), 2000, 1'b1, 1'b1);
+  send(c, at(c, 0), 2000, 1'b0, 1'b0);
+  send(c, at(c, 1000), 1000, 1'b0, 1'b1);
+  wait_idle(300);
+  model[c].next_send = model[c].rcv_nxt;
+  conns = '{c};
+  stream(conns, 4000, 100, 700);
+  finish_case("P3");
+  if (!model[c].range_done[0] || model[c].range_late[0]) fail("P3 digest not reported");
+endtask
+
+// P4 and P5: double-bit buffer errors after and before the commit
+task automatic test_read_errors();
+  int c;
+  int conns[$];
+  c = 12;
+  install(c, 16, 32'h2000_0000);
+  conns = '{c};
+  stream(conns, 3000, 100, 500);
+  finish_case("read error setup");
+  // Before its commit: the cut-through job finds the bad row and its commit rolls back
+  send(c, model[c].next_send, 1000, 1'b0, 1'b1, 1'b1, 3);
+  model[c].next_send += 1000;
+  wait_idle(300);
+  if (rollbacks != 1) fail($sformatf("P5: %0d rollbacks", rollbacks));
+  model[c].next_send = model[c].rcv_nxt;
+  stream(conns, 8000, 100, 500);
+  finish_case("P5");
+  // After its commit: an in-order job reads the bad row
+  send(c, model[c].next_send, 1000, 1'b0, 1'b0, 1'b1, 2);
+  model[c].next_send += 1000;
+  wait_idle(300);
+  if (rollbacks != 2) fail($sformatf("P4: %0d rollbacks", rollbacks));
+  model[c].next_send = model[c].rcv_nxt;
+  stream(conns, 12000, 100, 500);
+  finish_case("P4");
+endtask
+
+// P6: SLVERR on the second burst of a committed segment inside a digest range
+task automatic test_p6();
+  int c;
+  int split;
+  int conns [$];
+  c = 13;
+  install(c, 16, 32'hFFFF_FFFF - 24);
+  set_ranges(c, 1'b1, at(c, 0), at(c, 4000), 1'b0, 0, 0);
+  send(c, at(c, 0), 1000);
+  finish_case("P6 setup");
+  // The first burst ends at the first 16-beat limit after 1000, which is 1512 when the ring is aligned
+  split = 1000 + 512 - int'(ring_addr(c, at(c, 1000)) % 32);
+  fault_addr.push_back(ring_addr(c, at(c, split)));
+  send(c, at(c, 1000), 1000);
+  model[c].next_send = at(c, 2000);
+  wait_idle(100);
+  while (model[c].paused) @(posedge clk);
+  if (model[c].rcv_nxt != at(c, split))
+    fail($sformatf("P6: rolled back to %0d", model[c].rcv_nxt - at(c, 0)));
+  if (model[c].confirmed != at(c, split)) fail("P6: confirmed is not at the failed burst");
+  conns = '{c};
+  stream(conns, 4000, 100, 1000);
+  finish_case("P6");
+  if (model[c].errors_seen != 0) fail("P6: no ERROR completion");
+  if (!model[c].range_done[0] || model[c].range_late[0]) fail("P6 digest not reported");
+endtask
+
+// P7: write responses 533 cycles late, every request immediate
+task automatic test_p7();
+  int c;
+  int first_acks;
+  c = 14;
+  install(c, 16, 32'h1234_5678);
+  b_latency_min = 533;
+  b_latency_max = 533;
+  for (int i = 0; i < 60; i++) begin
+    while (frame_queue.size() > 2) @(posedge clk);
+    send(c, model[c].next_send, 1000, 1'b0, 1'b1, 1'b1);
+    model[c].next_send += 1000;
+    repeat (40) @(posedge clk);
+  end
+  // One ACK leaves per write round trip, because newest becomes the next threshold
+  first_acks = model[c].acks;
+  if (first_acks < 3) fail($sformatf("P7: only %0d ACKs during the stream", first_acks));
+  finish_case("P7", 1500);
+  b_latency_min = 16;
+  b_latency_max = 16;
+endtask
+
+// P8: SLVERR on a committed burst while later frames keep committing before the failure is taken
+task automatic test_p8();
+  int c;
+  int conns[$];
+  c = 15;
+  install(c, 16, 32'h0000_0000);
+  send(c, at(c, 0), 1000);
+  finish_case("P8 setup");
+  fault_addr.push_back(ring_addr(c, at(c, 1000)));
+  cap_conn = c;
+  cap_seq = at(c, 1000);
+  other_ready_percent = 0;
+  for (int i = 0; i < 6; i++) begin
+    send(c, at(c, 1000 + 500 * i), 500);
+  end
+  model[c].next_send = at(c, 4000);
+  repeat (600) @(posedge clk);
+  other_ready_percent = 100;
+  while (!model[c].paused) @(posedge clk);
+  if (model[c].rcv_nxt != at(c, 1000)) fail("P8: rollback point");
+  while (model[c].paused) @(posedge clk);
+  cap_conn = -1;
+  conns = '{c};
+  stream(conns, 6000, 100, 800);
+  finish_case("P8");
+endtask
+
+// P9: abort and reinstall with frames in flight and writes outstanding
+task automatic test_p9();
+  int c;
+  int conns[$];
+  logic [31:0] confirmed;
+  longint old_base;
+  c = 16;
+  install(c, 16, 32'h4000_0000);
+  b_latency_min = 150;
+  b_latency_max = 250;
+  for (int i = 0; i < 8; i++) send_next(c, 900);
+  while (frames_sent < 4) @(posedge clk);
+  old_gen[c] = model[c].gen;
+  old_base   = model[c].ring_base;
+  remove(c, confirmed);
+  if (writes_open(old_base, model[c].ring_log2) != 0) fail("P9: remove completed with writes open");
+  old_gen.delete(c);
+  wait_idle(600);
+  if (stale_seen == 0) fail("P9: nothing counted as stale");
+  install(c, 16, 32'h5000_0000);
+  b_latency_min = 16;
+  b_latency_max = 16;
+  conns = '{c};
+  stream(conns, 10000, 100, 1460);
+  finish_case("P9");
+endtask
+
+// DR2: a 9,018-byte frame placed cut-through whose FCS fails
+task automatic test_dr2();
+  int c;
+  int conns[$];
+  c = 17;
+  install(c, 16, 32'h0BAD_0000);
+  conns = '{c};
+  stream(conns, 2000, 500, 1000);
+  finish_case("DR2 setup");
+  cap_conn = c;
+  cap_seq  = model[c].rcv_nxt;
+  send(c, model[c].rcv_nxt, 8948, 1'b1, 1'b1);
+  wait_idle(400);
+  cap_conn = -1;
+  stream(conns, 20000, 8948, 8948);
+  finish_case("DR2");
+endtask
+
+// DR4: SLVERR on a middle burst with an ACK pending, another connection running
+task automatic test_dr4();
+  int a;
+  int b;
+  int conns[$];
+  a = 18;
+  b = 19;
+  install(a, 16, 32'h0000_1000);
+  install(b, 16, 32'h0000_2000);
+  send(a, at(a, 0), 3000, 1'b0, 1'b1, 1'b0);
+  model[a].next_send = at(a, 3000);
+  fault_addr.push_back(ring_addr(a, at(a, 1024)));
+  conns = '{b};
+  stream(conns, 20000, 100, 1460);
+  // The segment had not committed when its burst failed, so confirmed was still at its start
+  if (model[a].rcv_nxt != at(a, 0))
+    fail($sformatf("DR4: rollback to %0d", model[a].rcv_nxt - at(a, 0)));
+  if (rollbacks == 0) fail("DR4: no rollback");
+  while (model[a].paused) @(posedge clk);
+  conns = '{a, b};
+  stream(conns, 30000, 100, 1460);
+  finish_case("DR4");
+  if (model[a].errors_seen != 0) fail("DR4: no ERROR completion");
+endtask
+
+// DR8: cut-through resumes after a reject
+task automatic test_dr8();
+  int c;
+  int conns[$];
+  int unsigned jobs_before;
+  c = 20;
+  install(c, 16, 32'h0000_3000);
+  conns = '{c};
+  stream(conns, 5000, 500, 1000);
+  finish_case("DR8 setup");
+  send(c, model[c].next_send, 800, 1'b1, 1'b1);
+  wait_idle(100);
+  jobs_before = inorder_jobs;
+  stream(conns, 15000, 500, 1000);
+  finish_case("DR8");
+  if (inorder_jobs != jobs_before)
+    fail($sformatf("DR8: %0d frames not speculated", inorder_jobs - jobs_before));
+endtask
+
+// ACK gate: delayed requests leave by the sweep, immediate ones as soon as confirmed
+task automatic test_gate();
+  int c;
+  int unsigned start;
+  c = 21;
+  install(c, 16, 32'h0000_4000);
+  for (int i = 0; i < 10; i++) begin
+    send(c, model[c].next_send, 300, 1'b0, 1'b1, 1'b0);
+    model[c].next_send += 300;
+  end
+  wait_idle(10);
+  start = cycle;
+  while (model[c].request_open && cycle - start < 8 * Conns + 80) @(posedge clk);
+  if (model[c].request_open) fail("delayed ACK not released within the sweep bound");
+  send(c, model[c].next_send, 300, 1'b0, 1'b1, 1'b1);
+  model[c].next_send += 300;
+  wait_idle(10);
+  start = cycle;
+  while (model[c].request_open && cycle - start < 60) @(posedge clk);
+  if (model[c].request_open) fail("immediate ACK late");
+  finish_case("gate");
+endtask
+
+// Ring wrap, 4 KiB splits and the credit window
+task automatic test_wrap();
+  int c;
+  int conns[$];
+  logic [31:0] window_end;
+  c = 22;
+  install(c, 12, 32'h0000_0F00);
+  conns = '{c};
+  stream(conns, 40000, 1, 1460);
+  finish_case("wrap");
+  c = 23;
+  install(c, 14, 32'hFFFF_FF00);
+  conns = '{c};
+  stream(conns, 50000, 1000, 1460);
+  finish_case("4 KiB splits");
+  // Credits withheld: a frame past the window must not be written
+  c = 24;
+  install(c, 12, 32'h0000_0000);
+  credits_off = 1'b1;
+  send(c, at(c, 0), 1460);
+  send(c, at(c, 1460), 1460);
+  finish_case("window setup");
+  window_end   = model[c].credit + 4096;
+  forbidden_lo = ring_addr(c, window_end);
+  forbidden_hi = forbidden_lo + 1460 - 1176;
+  send(c, at(c, 2920), 1460);
+  wait_idle(300);
+  if (model[c].rcv_nxt != at(c, 2920)) fail("segment past the window accepted");
+  forbidden_lo = 0;
+  forbidden_hi = 0;
+  credits_off  = 1'b0;
+  credit_queue.push_back('{id: conn_id_t'(c), value: model[c].confirmed});
+  model[c].next_send = model[c].rcv_nxt;
+  conns = '{c};
+  stream(conns, 20000, 500, 1460);
+  finish_case("credit window");
+endtask
+
+// Digest ranges, one connection and two interleaved, and late ranges
+task automatic test_digest();
+  int conns[$];
+  install(25, 16, 32'h0000_5000);
+  install(26, 16, 32'hFFFF_0000);
+  set_ranges(25, 1'b1, at(25, 100), at(25, 5000), 1'b1, at(25, 6000), at(25, 9000));
+  set_ranges(26, 1'b1, at(26, 0), at(26, 7777), 1'b0, 0, 0);
+  conns = '{25};
+  stream(conns, 12000, 1, 1460);
+  finish_case("digest");
+  conns = '{25, 26};
+  set_ranges(25, 1'b1, at(25, 11000), at(25, 15000), 1'b1, at(25, 20000), at(25, 21000));
+  stream(conns, 24000, 1, 1460);
+  finish_case("digest interleaved");
+  for (int c = 25; c <= 26; c++) begin
+    for (int k = 0; k < 2; k++) begin
+      if (model[c].range_valid[k] && !model[c].range_done[k])
+        fail($sformatf("digest %0d of %0d missing", k, c));
+    end
+  end
+  if (!model[25].range_late[0]) fail("late range not flagged");
+  if (model[25].range_late[1] || model[26].range_late[0]) fail("range flagged late");
+endtask
+
+// Random traffic with corrupt frames, faults, read errors and backpressure everywhere
+task automatic test_random(int unsigned bytes_each);
+  int conns[$];
+  for (int c = 30; c < 36; c++) begin
+    install(c, $urandom_range(16, 12), $urandom());
+    conns.push_back(c);
+  end
+  axi_ready_percent = 70;
+  read_ready_percent = 70;
+  free_ready_percent = 60;
+  ack_ready_percent = 50;
+  other_ready_percent = 50;
+  b_latency_min = 10;
+  b_latency_max = 90;
+  spec_percent = 80;
+  fault_percent = 3;
+  cons_delay = 3;
+  fork
+    begin
+      while (seq_diff(
+          model[30].rcv_nxt, model[30].irs + 1
+      ) < int'(bytes_each)) begin
+        repeat ($urandom_range(3000, 500)) @(posedge clk);
+        if (frame_queue.size() < 4)
+          send(31, model[31].next_send, 900, 1'b0, 1'b1, 1'b1, $urandom_range(14, 1));
+      end
+    end
+  join_none
+  stream(conns, bytes_each, 1, 3000, 5);
+  fault_percent = 0;
+  finish_case("random", 2000);
+  foreach (conns[i]) if (model[conns[i]].errors_seen != 0) fail("ERROR completion missing");
+endtask
+
+// Reset in the middle of traffic, with a command presented in the first cycle after it
+task automatic test_reset();
+  int conns[$];
+  place_ctx_cmd_t command;
+  for (int c = 40; c < 43; c++) begin
+    install(c, 16, $urandom());
+    conns.push_back(c);
+  end
+  fork
+    stream(conns, 1_000_000, 1, 1460);
+  join_none
+  repeat (3000) @(posedge clk);
+  @(negedge clk);
+  rst_ni = 1'b0;
+  reset_epoch++;
+  stop_traffic = 1'b1;
+  repeat (3) @(posedge clk);
+  stop_traffic = 1'b0;
+  frame_queue.delete();
+  commit_queue.delete();
+  other_queue.delete();
+  credit_queue.delete();
+  fault_addr.delete();
+  model.delete();
+  reset_buffers();
+  memory.delete();
+  @(negedge clk);
+  // Install on the first cycle after the release; it must wait for the context clear
+  model[40] = '{default: 0};
+  model[40].gen = 7;
+  command = '0;
+  command.op = PCTX_INSTALL;
+  command.conn = '{gen: 4'd7, id: conn_id_t'(40)};
+  command.ring_base = RingArea + longint'(40) * (longint'(1) << 30);
+  command.ring_log2 = 5'd16;
+  command.irs = 32'h100;
+  command.rcv_nxt = 32'h101;
+  command.credit = 32'h101;
+  ctx_valid = 1'b1;
+  ctx = command;
+  rst_ni = 1'b1;
+  @(posedge clk);
+  if (ctx_ready) fail("command taken in the first cycle after reset");
+  do @(posedge clk); while (!(ctx_valid && ctx_ready));
+  if (!init_done) fail("command taken before the context clear");
+  @(negedge clk);
+  ctx_valid = 1'b0;
+  while (!ctx_done) @(posedge clk);
+  model[40] = '{default: 0};
+  model[40].installed = 1'b1;
+  model[40].gen = 7;
+  model[40].irs = 32'h100;
+  model[40].rcv_nxt = 32'h101;
+  model[40].next_send = 32'h101;
+  model[40].confirmed = 32'h101;
+  model[40].verified = 32'h101;
+  model[40].last_ack = 32'h101;
+  model[40].newest_request = 32'h101;
+  model[40].credit = 32'h101;
+  model[40].ring_log2 = 16;
+  model[40].ring_base = command.ring_base;
+  conns = '{40};
+  stream(conns, 20000, 1, 1460);
+  finish_case("after reset");
+endtask
+
+// Small frames at line rate against 533-cycle write responses: jobs outrun the outstanding bursts,
+// commits find no job room and roll back, and every stream still completes
+task automatic test_slow();
+  int conns[$];
+  for (int c = 50; c < 54; c++) begin
+    install(c, 16, $urandom());
+    conns.push_back(c);
+  end
+  b_latency_min = 533;
+  b_latency_max = 533;
+  stream(conns, 1500, 1, 16);
+  finish_case("slow memory", 2000);
+  $display("slow memory: %0d rollbacks for lack of job room", rollbacks);
+  b_latency_min = 16;
+  b_latency_max = 16;
+endtask
+
+task automatic run_test(string name);
+  while (!init_done) @(posedge clk);
+  case (name)
+    "inorder": test_inorder();
+    "alternate": test_alternate();
+    "latency": test_latency();
+    "linerate_one": test_linerate(1, 3000);
+    "linerate_many": test_linerate(Conns, 4000);
+    "linerate_two": begin
+      // 64-byte frames of two beats, one every two cycles
+      header_bytes = 54;
+      test_linerate(1, 3000);
+    end
+    "linerate_two_many": begin
+      header_bytes = 54;
+      immediate_percent = 100;
+      test_linerate(Conns, 4000);
+    end
+    "linerate_two_delayed": begin
+      header_bytes = 54;
+      test_linerate(Conns, 4000);
+    end
+    "protocol": begin
+      test_p2();
+      test_p3();
+      test_read_errors();
+      test_p6();
+      test_p8();
+      test_dr2();
+      test_dr4();
+      test_dr8();
+    end
+    "p7": test_p7();
+    "p9": test_p9();
+    "gate": test_gate();
+    "wrap": test_wrap();
+    "digest": test_digest();
+    "random": test_random(40000);
+    "reset": test_reset();
+    "slow": test_slow();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,783 @@
+// Placement confirm stage: write responses, written pointer, ACK gate, digests and completions.
+module flt_place_confirm
+  import flt_pkg::*;
+  import flt_place_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_100G,
+    parameter type ack_t = flt_pkg::ack_req_t,
+    parameter type cmpl_t = flt_pkg::rx_cmpl_t,
+    parameter type burst_rsp_t = flt_pkg::place_burst_rsp_t,
+    localparam int unsigned AddrBits = $clog2(CFG.conn_count)
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    output logic                         init_done_o,
+    // mover responses, no ready
+    input  logic                         rsp_valid_i,
+    input  burst_rsp_t                   rsp_i,
+    // front messages, no ready
+    input  logic                         msg_valid_i,
+    input  message_t                     msg_i,
+    input  ack_t                         msg_ack_i,
+    // tables
+    input  entry_t        [ Entries-1:0] entries_i,
+    output logic                         release_valid_o,
+    output entry_id_t                    release_id_o,
+    output logic                         record_valid_o,
+    output entry_id_t                    record_id_o,
+    output entry_t                       record_o,
+    output logic                         sync_valid_o,
+    output job_id_t                      sync_job_o,
+    output logic                         fail_valid_o,
+    output conn_id_t                     fail_conn_o,
+    // failure notices towards the front
+    output logic                         notice_valid_o,
+    input  logic                         notice_ready_i,
+    output notice_t                      notice_o,
+    // released ACKs and completions
+    output logic                         ack_valid_o,
+    input  logic                         ack_ready_i,
+    output ack_t                         ack_o,
+    output logic                         cmpl_valid_o,
+    input  logic                         cmpl_ready_i,
+    output cmpl_t                        cmpl_o,
+    // context command results
+    output logic                         ctx_done_o,
+    output seq_t                         ctx_confirmed_o,
+    // digest start states for the issuer, one cycle after the address
+    input  logic          [AddrBits-1:0] point_addr_i,
+    output digest_point_t                point_o,
+    output logic                         stale_o
+);
+
+  localparam int unsigned Depth = CFG.conn_count;
+  localparam int unsigned MsgDepth = 16;
+  localparam int unsigned NoticeDepth = 16;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned SweepWait = 64;  // cycles a due sweep visit yields to responses
+  localparam int unsigned ScanPace = 4;  // cycles per connection scanned
+
+  typedef logic [AddrBits-1:0] addr_t;
+
+  typedef enum logic [2:0] {
+    OP_NONE  = 3'd0,
+    OP_MSG   = 3'd1,
+    OP_RSP   = 3'd2,
+    OP_QUEUE = 3'd3,
+    OP_SWEEP = 3'd4
+  } op_e;
+
+  typedef struct packed {
+    message_t msg;
+    ack_t     ack;
+  } msg_word_t;
+
+  // INIT
+  logic  init_busy;
+  addr_t init_addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy <= 1'b1;
+      init_addr <= '0;
+    end else if (init_busy) begin
+      init_addr <= init_addr + 1'b1;
+      if (32'(init_addr) == Depth - 1) init_busy <= 1'b0;
+    end
+  end
+
+  assign init_done_o = !init_busy;
+
+  // INPUT QUEUES
+  // The response queue holds every outstanding burst, so it cannot overflow.
+  logic       rsp_q_valid;
+  logic       rsp_q_ready;
+  logic       rsp_in_ready;
+  burst_rsp_t rsp_q;
+  logic       msg_q_valid;
+  logic       msg_q_ready;
+  logic       msg_in_ready;
+  msg_word_t  msg_q;
+
+  flt_fifo #(
+      .T    (burst_rsp_t),
+      .DEPTH(Entries)
+  ) u_rsp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsp_valid_i),
+      .in_ready_o (rsp_in_ready),
+      .in_data_i  (rsp_i),
+      .out_valid_o(rsp_q_valid),
+      .out_ready_i(rsp_q_ready),
+      .out_data_o (rsp_q),
+      .count_o    ()
+  );
+
+  flt_fifo #(
+      .T    (msg_word_t),
+      .DEPTH(MsgDepth)
+  ) u_msg_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (msg_valid_i),
+      .in_ready_o (msg_in_ready),
+      .in_data_i  ('{msg: msg_i, ack: msg_ack_i}),
+      .out_valid_o(msg_q_valid),
+      .out_ready_i(msg_q_ready),
+      .out_data_o (msg_q),
+      .count_o    ()
+  );
+
+  // Connections owed a completion, each at most once
+  logic     queue_push;
+  conn_id_t queue_push_conn;
+  logic     queue_valid;
+  logic     queue_ready;
+  logic     queue_in_ready;
+  conn_id_t queue_conn;
+
+  flt_fifo #(
+      .T    (conn_id_t),
+      .DEPTH(Depth)
+  ) u_cmpl_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (queue_push),
+      .in_ready_o (queue_in_ready),
+      .in_data_i  (queue_push_conn),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_ready),
+      .out_data_o (queue_conn),
+      .count_o    ()
+  );
+
+  // OUTPUT QUEUES
+  logic                             ack_push;
+  ack_t                             ack_push_data;
+  logic    [$clog2(OutDepth+1)-1:0] ack_count;
+  logic                             ack_in_ready;
+  logic                             cmpl_push;
+  cmpl_t                            cmpl_push_data;
+  logic    [$clog2(OutDepth+1)-1:0] cmpl_count;
+  logic                             cmpl_in_ready;
+  logic                             notice_push;
+  notice_t                          notice_push_data;
+  logic                             notice_in_ready;
+
+  flt_fifo #(
+      .T    (ack_t),
+      .DEPTH(OutDepth)
+  ) u_ack_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ack_push),
+      .in_ready_o (ack_in_ready),
+      .in_data_i  (ack_push_data),
+      .out_valid_o(ack_valid_o),
+      .out_ready_i(ack_ready_i),
+      .out_data_o (ack_o),
+      .count_o    (ack_count)
+  );
+
+  flt_fifo #(
+      .T    (cmpl_t),
+      .DEPTH(OutDepth)
+  ) u_cmpl_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cmpl_push),
+      .in_ready_o (cmpl_in_ready),
+      .in_data_i  (cmpl_push_data),
+      .out_valid_o(cmpl_valid_o),
+      .out_ready_i(cmpl_ready_i),
+      .out_data_o (cmpl_o),
+      .count_o    (cmpl_count)
+  );
+
+  flt_fifo #(
+      .T    (notice_t),
+      .DEPTH(NoticeDepth)
+  ) u_notice_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (notice_push),
+      .in_ready_o (notice_in_ready),
+      .in_data_i  (notice_push_data),
+      .out_valid_o(notice_valid_o),
+      .out_ready_i(notice_ready_i),
+      .out_data_o (notice_o),
+      .count_o    ()
+  );
+
+  // SWEEP
+  // A copy of every gate is scanned, one connection every ScanPace cycles. A pending ACK that
+  // written has reached gets a sweep operation, which releases it even when its requests were
+  // delayed. Busy connections mostly release such an ACK with their next operation instead.
+  logic                               sweep_due;
+  conn_id_t                           sweep_conn;
+  addr_t                              scan_addr;
+  addr_t                              scan_addr_q;
+  logic                               scan_valid_q;
+  logic                               scan_due;
+  logic                               sweep_starved;
+  logic     [$clog2(SweepWait+1)-1:0] sweep_wait;
+
+  logic     [   $clog2(ScanPace)-1:0] scan_phase;
+  logic                               scan_step;
+
+  assign sweep_starved = 32'(sweep_wait) == SweepWait;
+  assign scan_step = scan_phase == '0;
+
+  // SELECT
+  // A completion is popped only when the output queue keeps a place for it past the op in flight.
+  op_e      select_op;
+  op_e      op_q;
+  conn_id_t select_conn;
+  logic     out_room;
+
+  assign out_room = 32'(cmpl_count) + 32'(op_q != OP_NONE) < OutDepth;
+
+  always_comb begin
+    select_op = OP_NONE;
+    if (!init_busy) begin
+      if (msg_q_valid) select_op = OP_MSG;
+      else if (sweep_due && sweep_starved) select_op = OP_SWEEP;
+      else if (rsp_q_valid) select_op = OP_RSP;
+      else if (queue_valid && out_room) select_op = OP_QUEUE;
+      else if (sweep_due) select_op = OP_SWEEP;
+    end
+  end
+
+  assign msg_q_ready = select_op == OP_MSG;
+  assign rsp_q_ready = select_op == OP_RSP;
+  assign queue_ready = select_op == OP_QUEUE;
+
+  always_comb begin
+    unique case (select_op)
+      OP_MSG:   select_conn = msg_q.msg.conn.id;
+      OP_RSP:   select_conn = entries_i[rsp_q.entry].conn.id;
+      OP_QUEUE: select_conn = queue_conn;
+      default:  select_conn = sweep_conn;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_due    <= 1'b0;
+      sweep_wait   <= '0;
+      scan_phase   <= '0;
+      sweep_conn   <= '0;
+      scan_addr    <= '0;
+      scan_addr_q  <= '0;
+      scan_valid_q <= 1'b0;
+      op_q         <= OP_NONE;
+    end else begin
+      op_q <= select_op;
+      scan_addr_q <= scan_addr;
+      scan_valid_q <= !sweep_due && !init_busy && scan_step;
+      scan_phase <= scan_phase + 1'b1;
+      if (!sweep_due && scan_step) scan_addr <= scan_addr + 1'b1;
+      if (sweep_due && !sweep_starved) sweep_wait <= sweep_wait + 1'b1;
+      if (select_op == OP_SWEEP) begin
+        sweep_due  <= 1'b0;
+        sweep_wait <= '0;
+      end else if (!sweep_due && scan_valid_q && scan_due) begin
+        sweep_due  <= 1'b1;
+        sweep_conn <= conn_id_t'(scan_addr_q);
+        scan_addr  <= scan_addr_q + 1'b1;
+      end
+    end
+  end
+
+  conn_id_t   op_conn_q;
+  message_t   op_msg_q;
+  ack_t       op_ack_q;
+  burst_rsp_t op_rsp_q;
+
+  always_ff @(posedge clk_i) begin
+    op_conn_q <= select_conn;
+    op_msg_q  <= msg_q.msg;
+    op_ack_q  <= msg_q.ack;
+    op_rsp_q  <= rsp_q;
+  end
+
+  // CONTEXT RAMS
+  logic         ctx_wr;
+  confirm_ctx_t ctx_wr_data;
+  confirm_ctx_t ctx_rd_data;
+  logic         body_wr;
+  ack_t         body_rd_data;
+  addr_t        wr_addr;
+
+  assign wr_addr = init_busy ? init_addr : addr_t'(op_conn_q);
+
+  flt_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH($bits(confirm_ctx_t))
+  ) u_ctx_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (select_op != OP_NONE),
+      .rd_addr_i(addr_t'(select_conn)),
+      .rd_data_o(ctx_rd_data),
+      .wr_en_i  (ctx_wr || init_busy),
+      .wr_addr_i(wr_addr),
+      .wr_data_i(init_busy ? '0 : ctx_wr_data)
+  );
+
+  // Newest ACK request of each connection
+  flt_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH($bits(ack_t))
+  ) u_body_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (select_op != OP_NONE),
+      .rd_addr_i(addr_t'(select_conn)),
+      .rd_data_o(body_rd_data),
+      .wr_en_i  (body_wr),
+      .wr_addr_i(addr_t'(op_conn_q)),
+      .wr_data_i(op_ack_q)
+  );
+
+  // Copy of the digest position for the issuer
+  digest_point_t point_wr_data;
+
+  assign point_wr_data = '{
+          written: ctx_wr_data.written,
+          digest_valid: ctx_wr_data.digest_valid,
+          digest_range: ctx_wr_data.digest_range,
+          digest_state: ctx_wr_data.digest_state
+      };
+
+  flt_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH($bits(digest_point_t))
+  ) u_point_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (1'b1),
+      .rd_addr_i(point_addr_i),
+      .rd_data_o(point_o),
+      .wr_en_i  (ctx_wr || init_busy),
+      .wr_addr_i(wr_addr),
+      .wr_data_i(init_busy ? '0 : point_wr_data)
+  );
+
+  // Copy of the gate for the sweep
+  typedef struct packed {
+    logic pending;
+    seq_t threshold;
+    seq_t written;
+  } gate_view_t;
+
+  gate_view_t gate_view;
+  gate_view_t gate_view_wr;
+
+  assign gate_view_wr = init_busy ? '0 : '{
+          pending: ctx_wr_data.gate_pending,
+          threshold: ctx_wr_data.gate_threshold,
+          written: ctx_wr_data.written
+      };
+
+  flt_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH($bits(gate_view_t))
+  ) u_gate_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (1'b1),
+      .rd_addr_i(scan_addr),
+      .rd_data_o(gate_view),
+      .wr_en_i  (ctx_wr || init_busy),
+      .wr_addr_i(wr_addr),
+      .wr_data_i(gate_view_wr)
+  );
+
+  assign scan_due = gate_view.pending && $signed(gate_view.written - gate_view.threshold) >= 0;
+
+  logic         last_ctx_wr_q;
+  logic         last_body_wr_q;
+  conn_id_t     last_conn_q;
+  confirm_ctx_t last_ctx_q;
+  ack_t         last_body_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_ctx_wr_q  <= 1'b0;
+      last_body_wr_q <= 1'b0;
+    end else begin
+      last_ctx_wr_q  <= ctx_wr;
+      last_body_wr_q <= body_wr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    last_conn_q <= op_conn_q;
+    last_ctx_q  <= ctx_wr_data;
+    last_body_q <= op_ack_q;
+  end
+
+  confirm_ctx_t r;
+  ack_t         body;
+
+  assign r = last_ctx_wr_q && last_conn_q == op_conn_q ? last_ctx_q : ctx_rd_data;
+  assign body = last_body_wr_q && last_conn_q == op_conn_q ? last_body_q : body_rd_data;
+
+  // OPERANDS
+  entry_t    entry;
+  logic      rsp_error;
+  entry_t    record;
+  logic      record_found;
+  entry_id_t record_index;
+  job_id_t   record_job;
+
+  assign entry = entries_i[op_rsp_q.entry];
+  assign rsp_error = op_rsp_q.resp == RESP_SLVERR || op_rsp_q.resp == RESP_DECERR;
+  assign record_job = op_q == OP_MSG ? op_msg_q.sync_job : entry.job;
+
+  // The job's record is its one answered entry that waits for the commit
+  always_comb begin
+    record_found = 1'b0;
+    record_index = '0;
+    record = '0;
+    for (int slot = 0; slot < Entries; slot++) begin
+      if (entries_i[slot].valid && entries_i[slot].done && entries_i[slot].live
+          && entries_i[slot].job == record_job && !(op_q == OP_RSP && entry_id_t'(slot) == op_rsp_q.entry)) begin
+        record_found = 1'b1;
+        record_index = entry_id_t'(slot);
+        record = entries_i[slot];
+      end
+    end
+  end
+
+  // The answered burst as a record, merged behind the job's earlier record
+  entry_t answered;
+
+  always_comb begin
+    answered = entry;
+    answered.done = 1'b1;
+    answered.read_error = op_rsp_q.read_error;
+    answered.digest_state = op_rsp_q.digest_state;
+    for (int range = 0; range < Ranges; range++) begin
+      answered.range_crc[range] = op_rsp_q.digest_state;
+    end
+    if (record_found) begin
+      answered.start = record.start;
+      answered.read_error = op_rsp_q.read_error || record.read_error;
+      answered.first_mask = entry.first_mask | record.first_mask;
+      answered.last_mask = entry.last_mask | record.last_mask;
+      for (int range = 0; range < Ranges; range++) begin
+        if (!entry.last_mask[range]) answered.range_crc[range] = record.range_crc[range];
+      end
+      if (!entry.digest) begin
+        answered.digest = record.digest;
+        answered.range = record.range;
+        answered.digest_state = record.digest_state;
+      end
+    end
+  end
+
+  // Which record would move written in this op, if any
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t advance_record;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   advance_candidate;
+
+  always_comb begin
+    advance_candidate = 1'b0;
+    advance_record = answered;
+    if (op_q == OP_RSP) begin
+      advance_candidate = entry.valid && entry.live && entry.synced && !rsp_error
+          && !op_rsp_q.read_error;
+    end else if (op_q == OP_MSG && op_msg_q.kind == MSG_DECISION && op_msg_q.sync_valid) begin
+      advance_candidate = record_found && !record.read_error;
+      advance_record = record;
+    end
+  end
+
+  // UPDATE
+  // Every comparison below reads operands from the start of the cycle, and the results are selected.
+  logic         advance;
+  seq_t         written_next;
+  logic         fail;
+  logic         soft_notice;
+  event_kind_e  fail_kind;
+  logic         gate_release;
+  logic         sweep_op;
+  logic         gate_due;
+  confirm_ctx_t next;
+  // verilator lint_off UNUSEDSIGNAL
+  confirm_ctx_t reported;  // the fields of a completion record
+  // verilator lint_on UNUSEDSIGNAL
+  logic         emit;
+
+  assign sweep_op = op_q == OP_SWEEP;
+  assign gate_due = r.gate_pending && passed(r.written, r.gate_threshold);
+
+  always_comb begin
+    next = r;
+    ctx_wr = 1'b0;
+    body_wr = 1'b0;
+    advance = 1'b0;
+    fail = 1'b0;
+    soft_notice = 1'b0;
+    fail_kind = EV_PLACE_FAIL;
+    release_valid_o = 1'b0;
+    release_id_o = op_rsp_q.entry;
+    record_valid_o = 1'b0;
+    record_id_o = op_rsp_q.entry;
+    record_o = answered;
+    sync_valid_o = 1'b0;
+    sync_job_o = op_msg_q.sync_job;
+    ctx_done_o = 1'b0;
+    ctx_confirmed_o = r.written;
+    stale_o = 1'b0;
+    gate_release = 1'b0;
+
+    unique case (op_q)
+      OP_RSP: begin
+        ctx_wr = 1'b1;
+        if (!entry.live) begin
+          release_valid_o = 1'b1;
+          if (entry.stale) stale_o = 1'b1;
+          else if (rsp_error && !r.failed && r.gen == entry.conn.gen) fail = 1'b1;
+        end else if (rsp_error) begin
+          release_valid_o = 1'b1;
+          if (!r.failed) fail = 1'b1;
+        end else if (entry.synced) begin
+          release_valid_o = 1'b1;
+          if (op_rsp_q.read_error) begin
+            fail = !r.failed;
+            fail_kind = EV_READ_FAIL;
+          end else begin
+            advance = advance_candidate && entry.start == r.written && !r.failed;
+          end
+        end else begin
+          // Answered before its commit: kept as the job's record, the older record is dropped
+          record_valid_o = 1'b1;
+          if (record_found) begin
+            release_valid_o = 1'b1;
+            release_id_o = record_index;
+          end
+        end
+      end
+      OP_MSG: begin
+        ctx_wr = 1'b1;
+        unique case (op_msg_q.kind)
+          MSG_DECISION: begin
+            if (op_msg_q.rollback_valid) begin
+              next.failed = 1'b0;
+              if (op_msg_q.rollback_error) begin
+                next.error_pending = 1'b1;
+                next.report = 1'b1;
+              end
+            end
+            if (op_msg_q.fail_valid && !r.failed) soft_notice = 1'b1;
+            if (op_msg_q.sync_valid) begin
+              sync_valid_o = 1'b1;
+              if (record_found) begin
+                release_valid_o = 1'b1;
+                release_id_o = record_index;
+                if (!r.failed) begin
+                  if (record.read_error) begin
+                    fail = 1'b1;
+                    fail_kind = EV_READ_FAIL;
+                  end else begin
+                    advance = record.start == r.written;
+                  end
+                end
+              end
+            end
+            if (op_msg_q.una_valid && op_msg_q.una != r.snd_una) begin
+              next.snd_una = op_msg_q.una;
+              next.report  = 1'b1;
+            end
+          end
+          MSG_INSTALL: begin
+            next = '0;
+            next.gen = op_msg_q.conn.gen;
+            next.written = op_msg_q.point;
+            next.snd_una = op_msg_q.una;
+            next.queued = r.queued;
+            ctx_done_o = 1'b1;
+            ctx_confirmed_o = op_msg_q.point;
+          end
+          MSG_REMOVE: begin
+            next.gen = op_msg_q.conn.gen;
+            next.failed = 1'b0;
+            next.gate_pending = 1'b0;
+            next.report = 1'b0;
+            next.result_valid = '0;
+            next.error_pending = 1'b0;
+            ctx_done_o = 1'b1;
+          end
+          default: ctx_done_o = 1'b1;
+        endcase
+        // Ranges of an install or a digest command; one that ends at or below written is late at once
+        if (op_msg_q.kind == MSG_INSTALL || op_msg_q.kind == MSG_DIGEST) begin
+          next.digest_valid = 1'b0;
+          for (int range = 0; range < Ranges; range++) begin
+            seq_t ahead;
+            ahead = op_msg_q.ranges[range].end_seq - op_msg_q.point;
+            if (op_msg_q.kind == MSG_DIGEST) ahead = op_msg_q.ranges[range].end_seq - r.written;
+            next.started[range] = 1'b0;
+            next.result_valid[range] = 1'b0;
+            next.result_late[range] = 1'b0;
+            next.result_end[range] = op_msg_q.ranges[range].end_seq;
+            if (op_msg_q.ranges[range].valid && (ahead == '0 || ahead[31])) begin
+              next.result_valid[range] = 1'b1;
+              next.result_late[range] = 1'b1;
+              next.result_crc[range] = '0;
+              next.report = 1'b1;
+            end
+          end
+        end
+      end
+      OP_QUEUE: begin
+        ctx_wr = 1'b1;
+        next.queued = 1'b0;
+      end
+      OP_SWEEP: ctx_wr = 1'b1;
+      default:  ;
+    endcase
+
+    // Written and the digest state at it
+    written_next = next.written;
+    if (advance) begin
+      written_next = advance_record.end_seq;
+      next.written = advance_record.end_seq;
+      next.report  = 1'b1;
+      if (advance_record.digest) begin
+        next.digest_valid = 1'b1;
+        next.digest_range = advance_record.range;
+        next.digest_state = advance_record.digest_state;
+      end
+      for (int range = 0; range < Ranges; range++) begin
+        logic started;
+        started = r.started[range] || advance_record.first_mask[range];
+        next.started[range] = started;
+        if (advance_record.last_mask[range]) begin
+          next.result_valid[range] = 1'b1;
+          next.result_late[range] = !started;
+          next.result_crc[range] = advance_record.range_crc[range] ^ CrcInit;
+          next.started[range] = 1'b0;
+          if (advance_record.digest && advance_record.range == range[0]) next.digest_valid = 1'b0;
+        end
+      end
+    end
+
+    // Failure
+    if (fail) begin
+      next.failed = 1'b1;
+      next.gate_pending = 1'b0;
+    end
+
+    // ACK gate
+    if (op_q == OP_MSG && op_msg_q.kind == MSG_DECISION && op_msg_q.ack_valid && !next.failed) begin
+      body_wr = 1'b1;
+      if (!r.gate_pending || op_msg_q.rollback_valid) begin
+        next.gate_pending   = 1'b1;
+        next.gate_threshold = op_ack_q.ack;
+        next.gate_immediate = op_ack_q.immediate;
+      end else begin
+        next.gate_immediate = r.gate_immediate || op_ack_q.immediate;
+      end
+      next.gate_newest = op_ack_q.ack;
+      next.gate_newest_immediate = op_ack_q.immediate;
+    end
+
+    // A delayed ACK that was already due before this operation leaves with it
+    if (op_q != OP_NONE && next.gate_pending && (next.gate_immediate || sweep_op || gate_due) && passed(
+            written_next, next.gate_threshold
+        ) && 32'(ack_count) < OutDepth && !init_busy) begin
+      gate_release = 1'b1;
+      if (passed(next.gate_newest, written_next) && next.gate_newest != written_next) begin
+        next.gate_threshold = next.gate_newest;
+        next.gate_immediate = next.gate_newest_immediate;
+      end else begin
+        next.gate_pending = 1'b0;
+      end
+    end
+
+    // Completion, straight to the output queue when it has room, else through the queue
+    emit = 1'b0;
+    if (next.report && !next.queued && op_q != OP_NONE) begin
+      if (32'(cmpl_count) < OutDepth) emit = 1'b1;
+      else next.queued = 1'b1;
+    end
+    reported = next;
+    if (emit) begin
+      next.report = 1'b0;
+      next.result_valid = '0;
+      next.error_pending = 1'b0;
+    end
+    ctx_wr_data = next;
+  end
+
+  // a is at or beyond b, modulo 2^32
+  function automatic logic passed(seq_t a, seq_t b);
+    return $signed(a - b) >= 0;
+  endfunction
+
+  // OUTPUTS
+  always_comb begin
+    ack_push_data = op_q == OP_MSG && body_wr ? op_ack_q : body;
+    ack_push_data.ack = written_next;
+  end
+
+  assign ack_push = gate_release;
+  assign fail_valid_o = fail;
+  assign fail_conn_o = op_conn_q;
+
+  // A segment without job room is rolled back alone, from where its placement would have started
+  assign notice_push = fail || soft_notice;
+  assign notice_push_data = '{
+          kind: soft_notice ? EV_READ_FAIL : fail_kind,
+          conn: '{gen: r.gen, id: op_conn_q},
+          point: soft_notice ? op_msg_q.point : r.written,
+          gentle: soft_notice
+      };
+
+  assign queue_push = ctx_wr && !r.queued && ctx_wr_data.queued;
+  assign queue_push_conn = op_conn_q;
+
+  assign cmpl_push = emit;
+
+  always_comb begin
+    cmpl_push_data = '0;
+    cmpl_push_data.conn = '{gen: reported.gen, id: op_conn_q};
+    cmpl_push_data.flags[0] = reported.error_pending;
+    cmpl_push_data.flags[1] = reported.result_valid[0];
+    cmpl_push_data.flags[2] = reported.result_valid[1];
+    cmpl_push_data.flags[3] = |(reported.result_valid & reported.result_late);
+    cmpl_push_data.confirmed = reported.written;
+    cmpl_push_data.snd_una = reported.snd_una;
+    cmpl_push_data.digest0 = reported.result_valid[0] ? reported.result_crc[0] : '0;
+    cmpl_push_data.digest0_end = reported.result_valid[0] ? reported.result_end[0] : '0;
+    cmpl_push_data.digest1 = reported.result_valid[1] ? reported.result_crc[1] : '0;
+    cmpl_push_data.digest1_end = reported.result_valid[1] ? reported.result_end[1] : '0;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_rsp_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> rsp_in_ready);
+
+  a_msg_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_valid_i |-> msg_in_ready);
+
+  a_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push |-> queue_in_ready);
+
+  a_notice_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) notice_push |-> notice_in_ready);
+
+  a_ack_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_push |-> ack_in_ready);
+
+  a_cmpl_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_push |-> cmpl_in_ready);
+
+  a_rsp_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_q == OP_RSP |-> entry.valid);
+`endif
+
+endmodule

@@ -1,0 +1,163 @@
+// Types shared by the placement control modules.
+package flt_place_pkg;
+
+  import flt_pkg::*;
+
+  // SIZES
+  localparam int unsigned JobSlots = 64;  // jobs from creation until their writes have answered
+  localparam int unsigned JobBits = $clog2(JobSlots);
+  localparam int unsigned IssueDepth = 16;  // jobs waiting for their bursts
+  localparam int unsigned Entries = 1 << PlaceEntryBits;
+  localparam int unsigned Ranges = 2;
+  localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
+
+  typedef logic [JobBits-1:0] job_id_t;
+  typedef logic [PlaceEntryBits-1:0] entry_id_t;
+
+  // Digest range as the host posted it, start inclusive, end exclusive
+  typedef struct packed {
+    logic valid;
+    seq_t start;
+    seq_t end_seq;
+  } range_t;
+
+  // STATIC CONTEXT
+  // Written by install, remove, digest commands and credits.
+  typedef struct packed {
+    logic                   installed;
+    gen_t                   gen;
+    logic [AxiAddrBits-1:0] ring_base;
+    logic [4:0]             ring_log2;
+    seq_t                   irs_next;   // IRS plus one, the stream position of ring offset 0
+    seq_t                   credit;     // ring consumed up to here, free space ends one ring later
+    range_t [Ranges-1:0]    ranges;
+  } static_ctx_t;
+
+  // FRONT CONTEXT
+  // Written by the header phase and by commits.
+  typedef struct packed {
+    seq_t    committed;
+    seq_t    chain_start;  // first byte of the live speculative chain
+    logic    last_valid;
+    job_id_t last_job;     // youngest job the header phase created
+    logic    paused;       // placement error taken, no speculation until a commit completes
+    logic    waiting;      // failure reported, rollback not yet answered
+  } front_ctx_t;
+
+  // CONFIRM CONTEXT
+  // Written by write responses, commit messages, completions and the sweep.
+  typedef struct packed {
+    gen_t gen;
+    seq_t written;  // equals the confirmed pointer
+    logic failed;
+    seq_t snd_una;
+    logic digest_valid;  // digest_state belongs to digest_range at written
+    logic digest_range;
+    logic [31:0] digest_state;
+    logic [Ranges-1:0] started;  // the range's first burst was folded from its start
+    logic [Ranges-1:0] result_valid;
+    logic [Ranges-1:0] result_late;
+    logic [Ranges-1:0][31:0] result_crc;
+    seq_t [Ranges-1:0] result_end;
+    logic error_pending;
+    logic report;  // something to tell the host
+    logic queued;  // waiting in the completion queue
+    logic gate_pending;
+    logic gate_immediate;
+    logic gate_newest_immediate;
+    seq_t gate_threshold;
+    seq_t gate_newest;
+  } confirm_ctx_t;
+
+  // Part of the confirm context the issuer reads for digest start states
+  typedef struct packed {
+    seq_t        written;
+    logic        digest_valid;
+    logic        digest_range;
+    logic [31:0] digest_state;
+  } digest_point_t;
+
+  // JOBS
+  // Status kept from creation until every write of the job has answered.
+  typedef struct packed {
+    logic      valid;
+    logic      live;         // cleared by a cancel or a failure
+    logic      speculative;
+    logic      committed;
+    logic      synced;       // commit message applied by the confirm stage
+    logic      issued;       // every burst handed to the mover, or dropped
+    conn_ref_t conn;
+    buf_num_t  buffer;
+    seq_t      start;
+    seq_t      end_seq;
+  } job_status_t;
+
+  // Burst parameters of a job waiting in the issue queue
+  typedef struct packed {
+    job_id_t                id;
+    conn_ref_t              conn;
+    port_t                  port;
+    buf_num_t               buffer;
+    frame_len_t             src_offset;
+    seq_t                   start;
+    seq_t                   end_seq;
+    logic [AxiAddrBits-1:0] ring_base;
+    logic [4:0]             ring_log2;
+    logic [29:0]            ring_offset;  // offset of start in the ring
+    logic                   wait_data;
+    range_t [Ranges-1:0]    ranges;
+  } job_issue_t;
+
+  // OUTSTANDING BURSTS
+  typedef struct packed {
+    logic valid;
+    logic live;
+    logic committed;
+    logic synced;
+    logic done;  // answered OKAY before its job was synced, kept as the job's record
+    logic read_error;  // answered with a read error before its job was synced
+    logic stale;  // generation removed while outstanding
+    conn_ref_t conn;
+    job_id_t job;
+    seq_t start;
+    seq_t end_seq;
+    logic digest;
+    logic range;  // range of the last digest burst
+    logic [Ranges-1:0] first_mask;  // bursts that start a range at its first byte
+    logic [Ranges-1:0] last_mask;  // bursts that end a range
+    logic [31:0] digest_state;  // end state once done
+    logic [Ranges-1:0][31:0] range_crc;  // state where a range ended, once done
+  } entry_t;
+
+  // MESSAGES FROM THE FRONT TO THE CONFIRM STAGE
+  typedef enum logic [1:0] {
+    MSG_DECISION = 2'd0,
+    MSG_INSTALL  = 2'd1,
+    MSG_REMOVE   = 2'd2,
+    MSG_DIGEST   = 2'd3
+  } msg_kind_e;
+
+  typedef struct packed {
+    msg_kind_e           kind;
+    conn_ref_t           conn;
+    logic                sync_valid;      // the job's commit
+    job_id_t             sync_job;
+    logic                ack_valid;
+    logic                una_valid;
+    seq_t                una;
+    logic                rollback_valid;  // flt_conn answered a failure
+    logic                rollback_error;  // answer to a placement failure, report ERROR
+    seq_t                point;           // rollback point, or rcv_nxt of an install
+    logic                fail_valid;      // no job room for a completed segment, roll back to point
+    range_t [Ranges-1:0] ranges;
+  } message_t;
+
+  // FAILURE NOTICE FROM THE CONFIRM STAGE
+  typedef struct packed {
+    event_kind_e kind;
+    conn_ref_t   conn;
+    seq_t        point;
+    logic        gentle;  // no job room: the connection's jobs keep running
+  } notice_t;
+
+endpackage

@@ -1,0 +1,196 @@
+// Job status and outstanding-burst tables of placement, in flops.
+module flt_place_table
+  import flt_pkg::*;
+  import flt_place_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // job creation by the front
+    output logic                       job_free_valid_o,
+    output job_id_t                    job_free_id_o,
+    output logic        [   JobBits:0] job_free_count_o,
+    input  logic                       create_valid_i,
+    input  job_status_t                create_i,
+    // commit, cancel and kill by the front
+    input  logic                       commit_valid_i,
+    input  job_id_t                    commit_job_i,
+    input  logic                       cancel_valid_i,
+    input  conn_id_t                   cancel_conn_i,
+    input  logic                       kill_valid_i,
+    input  conn_id_t                   kill_conn_i,
+    input  logic                       kill_stale_i,
+    // issuer
+    input  logic                       issued_valid_i,
+    input  job_id_t                    issued_job_i,
+    output logic                       entry_free_valid_o,
+    output entry_id_t                  entry_free_id_o,
+    input  logic                       alloc_valid_i,
+    input  entry_t                     alloc_i,
+    // confirm stage
+    input  logic                       release_valid_i,
+    input  entry_id_t                  release_id_i,
+    input  logic                       record_valid_i,
+    input  entry_id_t                  record_id_i,
+    input  entry_t                     record_i,
+    input  logic                       sync_valid_i,
+    input  job_id_t                    sync_job_i,
+    input  logic                       fail_valid_i,
+    input  conn_id_t                   fail_conn_i,
+    // views
+    output job_status_t [JobSlots-1:0] jobs_o,
+    output entry_t      [ Entries-1:0] entries_o,
+    input  buf_num_t                   busy_buffer_i,
+    output logic                       busy_o,
+    input  conn_id_t                   drained_conn_i,
+    output logic                       drained_o
+);
+
+  job_status_t [JobSlots-1:0] jobs;
+  entry_t [Entries-1:0] entries;
+  logic [JobSlots-1:0] job_busy;
+  logic [JobSlots-1:0] job_valid;
+
+  assign jobs_o = jobs;
+  assign entries_o = entries;
+  for (genvar slot = 0; slot < JobSlots; slot++) begin : g_valid
+    assign job_valid[slot] = jobs[slot].valid;
+  end
+
+  assign job_free_count_o = (JobBits + 1)'(JobSlots - $countones(job_valid));
+
+  // A job is busy while any entry still names it
+  always_comb begin
+    job_busy = '0;
+    for (int slot = 0; slot < Entries; slot++) begin
+      if (entries[slot].valid) job_busy[entries[slot].job] = 1'b1;
+    end
+  end
+
+  // FREE SLOTS
+  always_comb begin
+    job_free_valid_o = 1'b0;
+    job_free_id_o = '0;
+    for (int slot = JobSlots - 1; slot >= 0; slot--) begin
+      if (!jobs[slot].valid) begin
+        job_free_valid_o = 1'b1;
+        job_free_id_o = job_id_t'(slot);
+      end
+    end
+  end
+
+  always_comb begin
+    entry_free_valid_o = 1'b0;
+    entry_free_id_o = '0;
+    for (int slot = Entries - 1; slot >= 0; slot--) begin
+      if (!entries[slot].valid) begin
+        entry_free_valid_o = 1'b1;
+        entry_free_id_o = entry_id_t'(slot);
+      end
+    end
+  end
+
+  // FINISHED JOBS
+  // A committed job stays until its commit message is applied, so the message never meets a reused slot.
+  logic [JobSlots-1:0] finished;
+
+  for (genvar slot = 0; slot < JobSlots; slot++) begin : g_finished
+    assign finished[slot] = jobs[slot].valid && jobs[slot].issued && !job_busy[slot]
+        && (jobs[slot].committed ? jobs[slot].synced : !jobs[slot].live);
+  end
+
+  // JOB UPDATES
+  job_status_t [JobSlots-1:0] jobs_next;
+
+  always_comb begin
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      jobs_next[slot] = jobs[slot];
+      if (finished[slot]) jobs_next[slot].valid = 1'b0;
+      if (jobs_next[slot].valid) begin
+        if (commit_valid_i && commit_job_i == job_id_t'(slot)) jobs_next[slot].committed = 1'b1;
+        if (cancel_valid_i && jobs[slot].conn.id == cancel_conn_i && !jobs_next[slot].committed) begin
+          jobs_next[slot].live = 1'b0;
+        end
+        if (kill_valid_i && jobs[slot].conn.id == kill_conn_i) jobs_next[slot].live = 1'b0;
+        if (fail_valid_i && jobs[slot].conn.id == fail_conn_i) jobs_next[slot].live = 1'b0;
+        if (sync_valid_i && sync_job_i == job_id_t'(slot)) jobs_next[slot].synced = 1'b1;
+        if (issued_valid_i && issued_job_i == job_id_t'(slot)) jobs_next[slot].issued = 1'b1;
+      end
+      if (create_valid_i && job_free_id_o == job_id_t'(slot)) jobs_next[slot] = create_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) jobs <= '0;
+    else jobs <= jobs_next;
+  end
+
+  // ENTRY UPDATES
+  // An entry allocated in the cycle of a commit, cancel, sync or kill takes that change too.
+  function automatic entry_t apply_marks(entry_t entry);
+    entry_t result;
+    result = entry;
+    if (commit_valid_i && entry.job == commit_job_i) result.committed = 1'b1;
+    if (sync_valid_i && entry.job == sync_job_i) result.synced = 1'b1;
+    if (cancel_valid_i && entry.conn.id == cancel_conn_i && !result.committed) result.live = 1'b0;
+    if (kill_valid_i && entry.conn.id == kill_conn_i) begin
+      result.live  = 1'b0;
+      result.stale = result.stale || kill_stale_i;
+    end
+    if (fail_valid_i && entry.conn.id == fail_conn_i) result.live = 1'b0;
+    return result;
+  endfunction
+
+  entry_t [Entries-1:0] entries_next;
+
+  always_comb begin
+    for (int slot = 0; slot < Entries; slot++) begin
+      entries_next[slot] = entries[slot];
+      if (record_valid_i && record_id_i == entry_id_t'(slot)) entries_next[slot] = record_i;
+      if (entries_next[slot].valid) entries_next[slot] = apply_marks(entries_next[slot]);
+      // A record that lost its job's live bit can no longer move written, so it goes at once
+      if (entries_next[slot].done && !entries_next[slot].live) entries_next[slot].valid = 1'b0;
+      if (release_valid_i && release_id_i == entry_id_t'(slot)) entries_next[slot].valid = 1'b0;
+      if (alloc_valid_i && entry_free_id_o == entry_id_t'(slot))
+        entries_next[slot] = apply_marks(alloc_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) entries <= '0;
+    else entries <= entries_next;
+  end
+
+  // BUFFER AND CONNECTION CHECKS
+  always_comb begin
+    busy_o = 1'b0;
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      if (jobs[slot].valid && jobs[slot].buffer == busy_buffer_i) busy_o = 1'b1;
+    end
+  end
+
+  always_comb begin
+    drained_o = 1'b1;
+    for (int slot = 0; slot < Entries; slot++) begin
+      if (entries[slot].valid && entries[slot].conn.id == drained_conn_i) drained_o = 1'b0;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_create_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) create_valid_i |-> job_free_valid_o);
+
+  a_alloc_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> entry_free_valid_o);
+
+  a_alloc_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> jobs[alloc_i.job].valid);
+
+  a_record_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_valid_i |-> entries[record_id_i].valid);
+
+  a_release_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid_i |-> entries[release_id_i].valid);
+`endif
+
+endmodule

@@ -305,28 +305,31 @@ module flt_axi_wr #(
   end
 
 `ifndef SYNTHESIS
+  // W may finish a burst before its AW is taken, so lengths are paired from both sides
   int unsigned aw_lens [$];
+  int unsigned w_lens [$];
   int unsigned w_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_lens.delete();
+      w_lens.delete();
       w_count <= 0;
     end else begin
       if (m_axi_awvalid && m_axi_awready) aw_lens.push_back(32'(m_axi_awlen));
       if (m_axi_wvalid && m_axi_wready) begin
         if (m_axi_wlast) begin
-          assert (aw_lens.size() != 0 || (m_axi_awvalid && m_axi_awready))
-          else $error("flt_axi_wr: W burst ends with no AW");
-          if (aw_lens.size() != 0) begin
-            assert (w_count == aw_lens[0])
-            else $error("flt_axi_wr: W beats %0d against AWLEN %0d", w_count + 1, aw_lens[0] + 1);
-            void'(aw_lens.pop_front());
-          end
+          w_lens.push_back(w_count);
           w_count <= 0;
         end else begin
           w_count <= w_count + 1;
         end
+      end
+      if (aw_lens.size() != 0 && w_lens.size() != 0) begin
+        assert (w_lens[0] == aw_lens[0])
+        else $error("flt_axi_wr: W beats %0d against AWLEN %0d", w_lens[0] + 1, aw_lens[0] + 1);
+        void'(aw_lens.pop_front());
+        void'(w_lens.pop_front());
       end
     end
   end

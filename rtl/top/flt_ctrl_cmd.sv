@@ -141,7 +141,8 @@ module flt_ctrl_cmd
   assign completion_phase = !cc_prod_q[cc_ring_i.log2_entries];
 
   // Entries in use, a cycle old. Only the host moves CC_CONS while a completion waits, so the old
-  // value can only hold the queue a cycle longer.
+  // value can only hold the queue a cycle longer. The host may consume a completion it sees in memory
+  // before its write response advances CC_PROD, so the difference is signed.
   logic [31:0] cc_used_q;
   logic        cc_full;
 
@@ -153,7 +154,7 @@ module flt_ctrl_cmd
     end
   end
 
-  assign cc_full = cc_used_q >= (32'd1 << cc_ring_i.log2_entries);
+  assign cc_full = $signed(cc_used_q) >= $signed(32'd1 << cc_ring_i.log2_entries);
 
   // BLOCK ADDRESSES
   // A block can straddle a 4 KiB page. The next page address is incremented in two halves over two
@@ -825,7 +826,7 @@ module flt_ctrl_cmd
 
   a_completion_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == ST_COMPLETE |-> cc_prod_q - cc_cons_i < (32'd1 << cc_ring_i.log2_entries));
+      state_q == ST_COMPLETE |-> $signed(cc_prod_q - cc_cons_i) < $signed(32'd1 << cc_ring_i.log2_entries));
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -28,6 +28,7 @@ module flt_egress #(
 
   localparam int unsigned ClassBits = $clog2(Classes);
   localparam int unsigned DataDepth = 8;
+  localparam int unsigned StartBeats = 4;  // covers the FCS latency behind the last beat
   localparam int unsigned MinBytes = 60;  // before the FCS
   localparam int unsigned SecondBeatMin = MinBytes - BeatBytes;
   // Reduced four-port builds cut the longest frame to three quarters of
@@ -237,6 +238,7 @@ module flt_egress #(
   // DATA QUEUE
   out_t queued;
   out_t head;
+  logic [$clog2(DataDepth+1)-1:0] data_count;
   logic head_valid;
   logic head_pop;
 
@@ -257,7 +259,7 @@ module flt_egress #(
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),
       .out_data_o (head),
-      .count_o    ()
+      .count_o    (data_count)
   );
 
   // FCS INSERTION
@@ -280,6 +282,21 @@ module flt_egress #(
   assign fcs  = ~fcs_raw;
   assign fits = head.bytes <= count_t'(BeatBytes - 4);
 
+  // A frame starts only once its FCS is ready or StartBeats beats are queued. Input beats of a frame
+  // come without gaps, so the last beat then reaches the head after its FCS and valid never drops
+  // inside a frame.
+  logic in_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_frame_q <= 1'b0;
+    end else if (fcs_pop) begin
+      in_frame_q <= 1'b0;
+    end else if (head_pop) begin
+      in_frame_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     out_beat  = head;
     out_valid = 1'b0;
@@ -291,7 +308,7 @@ module flt_egress #(
       out_beat.port = spill_port_q;
       out_valid = 1'b1;
     end else if (head_valid && !head.last) begin
-      out_valid = 1'b1;
+      out_valid = in_frame_q || fcs_valid || 32'(data_count) >= StartBeats;
     end else if (head_valid) begin
       out_valid = fcs_valid;
       out_beat.data = head.data | (BeatBits'(fcs) << (8 * head.bytes));

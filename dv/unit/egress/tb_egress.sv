@@ -217,6 +217,8 @@ module tb_egress #(
         received[p].delete();
         continue;
       end
+      // interface rule: once a frame has started, valid stays high until its last beat
+      if (!m_tvalid[p] && received[p].size() != 0) fail($sformatf("port %0d valid dropped inside a frame", p));
       if (m_tvalid[p] && m_tready[p]) begin
         int kept;
         kept = 0;

@@ -20,6 +20,7 @@ module flt_apb_bfm #(
   longint unsigned cycle = 0;
   longint unsigned last_setup_cycle = 0;  // posedge count at the setup phase
   longint unsigned last_done_cycle = 0;   // posedge count at completion
+  bit              busy = 1'b0;           // held by the process whose transfer is on the bus
 
   initial begin
     psel_o = 1'b0;
@@ -39,7 +40,10 @@ module flt_apb_bfm #(
   task automatic access(input bit write, input logic [ADDR_BITS-1:0] addr,
                         input logic [31:0] wdata, input logic [3:0] strb,
                         output logic [31:0] rdata, output logic slverr, input bit now = 1'b0);
+    // Several processes share the bus, so each one waits for the last to finish.
     if (!now) @(negedge clk_i);
+    while (busy) @(negedge clk_i);
+    busy = 1'b1;
     psel_o = 1'b1;
     penable_o = 1'b0;
     pwrite_o = write;
@@ -69,6 +73,7 @@ module flt_apb_bfm #(
     psel_o = 1'b0;
     penable_o = 1'b0;
     pwrite_o = 1'b0;
+    busy = 1'b0;
   endtask
 
   task automatic write(input logic [ADDR_BITS-1:0] addr, input logic [31:0] data,

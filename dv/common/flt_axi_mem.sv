@@ -60,7 +60,17 @@ module flt_axi_mem #(
     int unsigned        beats;
     logic [1:0]         resp;
     longint unsigned    due;      // cycle from which the response may go out
+    int unsigned        serial;
   } burst_t;
+
+  typedef struct packed {
+    int unsigned        serial;
+    logic [ID_BITS-1:0] id;
+    addr_t              addr;
+    int unsigned        beats;
+    logic [1:0]         resp;
+    longint unsigned    cycle;
+  } write_event_t;
 
   typedef struct {
     addr_t      low;
@@ -68,6 +78,7 @@ module flt_axi_mem #(
     logic [1:0] resp;
     bit         on_write;
     bit         on_read;
+    int unsigned hits;            // bursts it still answers, 0 for no limit
   } error_range_t;
 
   // SETTINGS
@@ -87,34 +98,53 @@ module flt_axi_mem #(
   logic [1:0]      w_resp = 2'b00;
   int unsigned     r_index = 0;      // entry of ar_pending being sent
   int unsigned     r_beat = 0;
+  write_event_t    b_shown;          // response on the B channel now
   bit              r_busy = 1'b0;
   longint unsigned cycle = 0;
   int unsigned     errors = 0;
   int unsigned     writes_done = 0;
   int unsigned     reads_done = 0;
+  int unsigned     serial = 0;         // write bursts taken
+
+  // WRITE LOG
+  // With log_writes set, every write burst is reported once when its last
+  // beat has landed and once when its response is taken. The reader deletes
+  // the burst's data when it is done with it.
+  bit                  log_writes = 1'b0;
+  write_event_t        writes_landed[$];
+  write_event_t        writes_answered[$];
+  data_t               burst_data[int unsigned][$];
+  logic [StrbBits-1:0] burst_strb[int unsigned][$];
 
   // W beats that arrived ahead of their address
   data_t           early_data[$];
   logic [StrbBits-1:0] early_strb[$];
   bit              early_last[$];
 
-  task automatic add_error_range(addr_t low, addr_t high, logic [1:0] resp, bit on_write,
-                                 bit on_read);
-    ranges[range_count] = '{low, high, resp, on_write, on_read};
+  function automatic void add_error_range(addr_t low, addr_t high, logic [1:0] resp,
+                                          bit on_write, bit on_read, int unsigned hits = 0);
+    ranges[range_count] = '{low, high, resp, on_write, on_read, hits};
     range_count++;
-  endtask
+  endfunction
 
-  task automatic clear_error_ranges();
+  function automatic void clear_error_ranges();
     range_count = 0;
-  endtask
+  endfunction
 
+  // A range with a hit limit answers that many bursts and then retires.
   function automatic logic [1:0] range_resp(addr_t low, int unsigned beats, bit write);
     addr_t high;
     high = low + addr_t'(beats * StrbBits - 1);
     for (int unsigned i = 0; i < range_count; i++) begin
       if ((write ? ranges[i].on_write : ranges[i].on_read) && low <= ranges[i].high &&
-          high >= ranges[i].low)
+          high >= ranges[i].low) begin
+        if (ranges[i].hits == 1) begin
+          ranges[i].on_write = 1'b0;
+          ranges[i].on_read = 1'b0;
+        end
+        if (ranges[i].hits != 0) ranges[i].hits--;
         return ranges[i].resp;
+      end
     end
     return 2'b00;
   endfunction
@@ -125,14 +155,14 @@ module flt_axi_mem #(
     return memory.exists(key) ? memory[key] : '0;
   endfunction
 
-  task automatic write_beat(addr_t addr, data_t data, logic [StrbBits-1:0] strb);
+  function automatic void write_beat(addr_t addr, data_t data, logic [StrbBits-1:0] strb);
     addr_t key;
     data_t old;
     key = addr >> BeatShift;
     old = memory.exists(key) ? memory[key] : '0;
     for (int unsigned i = 0; i < StrbBits; i++) if (strb[i]) old[8*i+:8] = data[8*i+:8];
     memory[key] = old;
-  endtask
+  endfunction
 
   function automatic logic [7:0] peek_byte(addr_t addr);
     data_t beat;
@@ -140,36 +170,35 @@ module flt_axi_mem #(
     return beat[8*(addr%StrbBits)+:8];
   endfunction
 
-  task automatic poke_byte(addr_t addr, logic [7:0] value);
-    logic [StrbBits-1:0] strb;
-    data_t data;
-    strb = '0;
-    strb[addr%StrbBits] = 1'b1;
-    data = '0;
-    data[8*(addr%StrbBits)+:8] = value;
-    write_beat(addr, data, strb);
-  endtask
+  function automatic void poke_byte(addr_t addr, logic [7:0] value);
+    addr_t key;
+    data_t beat;
+    key = addr >> BeatShift;
+    beat = memory.exists(key) ? memory[key] : '0;
+    beat[8*(addr%StrbBits)+:8] = value;
+    memory[key] = beat;
+  endfunction
 
   function automatic longint unsigned due_cycle();
     return cycle + min_latency + $urandom_range(max_latency - min_latency);
   endfunction
 
   // PROTOCOL CHECKS
-  task automatic check_burst(string channel, addr_t addr, logic [7:0] len, logic [2:0] size,
-                             logic [1:0] burst);
+  function automatic void check_burst(string channel, addr_t addr, logic [7:0] len,
+                                      logic [2:0] size, logic [1:0] burst);
+    addr_t first;
     if (size != 3'(BeatShift) || burst != 2'b01 || len >= MAX_BEATS) begin
       $display("ERROR axi_mem: %s size %0d burst %0d len %0d", channel, size, burst, len);
       errors++;
     end
-    if (addr[BeatShift-1:0] != '0) begin
-      $display("ERROR axi_mem: %s address 0x%h not beat aligned", channel, addr);
-      errors++;
-    end
-    if ((addr >> 12) != ((addr + addr_t'((len + 1) * StrbBits - 1)) >> 12)) begin
+    // An unaligned start is legal AXI4, and the burst then runs from the
+    // aligned address below it.
+    first = (addr >> BeatShift) << BeatShift;
+    if ((first >> 12) != ((first + addr_t'((len + 1) * StrbBits - 1)) >> 12)) begin
       $display("ERROR axi_mem: %s burst at 0x%h, %0d beats, crosses 4 KiB", channel, addr, len + 1);
       errors++;
     end
-  endtask
+  endfunction
 
   // Payload must hold while valid waits for ready, and valid must not fall.
   logic aw_wait, w_wait, ar_wait;
@@ -206,10 +235,19 @@ module flt_axi_mem #(
   end
 
   // WRITE DATA
-  task automatic take_w(data_t data, logic [StrbBits-1:0] strb, bit last);
+  function automatic void take_w(data_t data, logic [StrbBits-1:0] strb, bit last);
     burst_t burst;
     burst = aw_queue[0];
-    write_beat(burst.addr + addr_t'(w_beats * StrbBits), data, strb);
+    if (w_beats == 0 && (strb & ((1 << (burst.addr % StrbBits)) - 1)) != '0) begin
+      $display("ERROR axi_mem: write at 0x%h strobes bytes below its start (%h)", burst.addr, strb);
+      errors++;
+    end
+    // an error response leaves memory as it was
+    if (!burst.resp[1]) write_beat(burst.addr + addr_t'(w_beats * StrbBits), data, strb);
+    if (log_writes) begin
+      burst_data[burst.serial].push_back(data);
+      burst_strb[burst.serial].push_back(strb);
+    end
     w_beats++;
     if (last != (w_beats == burst.beats)) begin
       $display("ERROR axi_mem: wlast %0d on beat %0d of a %0d-beat burst at 0x%h", last, w_beats,
@@ -217,12 +255,14 @@ module flt_axi_mem #(
       errors++;
     end
     if (last || w_beats == burst.beats) begin
+      if (log_writes)
+        writes_landed.push_back('{burst.serial, burst.id, burst.addr, burst.beats, burst.resp, cycle});
       burst.due = due_cycle();
       b_pending.push_back(burst);
       void'(aw_queue.pop_front());
       w_beats = 0;
     end
-  endtask
+  endfunction
 
   // First pending entry that may go out: due, and the oldest of its ID
   function automatic int find_ready(const ref burst_t pending[$]);
@@ -247,6 +287,10 @@ module flt_axi_mem #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_queue.delete();
+      writes_landed.delete();
+      writes_answered.delete();
+      burst_data.delete();
+      burst_strb.delete();
       b_pending.delete();
       ar_pending.delete();
       early_data.delete();
@@ -273,13 +317,14 @@ module flt_axi_mem #(
       if (awvalid_i && awready_o) begin
         burst_t burst;
         check_burst("AW", awaddr_i, awlen_i, awsize_i, awburst_i);
-        burst = '{awid_i, awaddr_i, awlen_i + 1, range_resp(awaddr_i, awlen_i + 1, 1'b1), 0};
+        burst = '{awid_i, awaddr_i, awlen_i + 1, range_resp(awaddr_i, awlen_i + 1, 1'b1), 0, serial};
+        serial++;
         aw_queue.push_back(burst);
       end
       if (arvalid_i && arready_o) begin
         burst_t burst;
         check_burst("AR", araddr_i, arlen_i, arsize_i, arburst_i);
-        burst = '{arid_i, araddr_i, arlen_i + 1, range_resp(araddr_i, arlen_i + 1, 1'b0), 0};
+        burst = '{arid_i, araddr_i, arlen_i + 1, range_resp(araddr_i, arlen_i + 1, 1'b0), 0, 0};
         burst.due = due_cycle();
         ar_pending.push_back(burst);
         if (ar_pending.size() > MAX_READS) begin
@@ -309,6 +354,10 @@ module flt_axi_mem #(
       if (bvalid_o && bready_i) begin
         bvalid_o <= 1'b0;
         writes_done++;
+        if (log_writes) begin
+          b_shown.cycle = cycle;
+          writes_answered.push_back(b_shown);
+        end
       end
       if (!(bvalid_o && !bready_i) && b_pending.size() != 0 &&
           $urandom_range(99) < valid_percent) begin
@@ -318,6 +367,8 @@ module flt_axi_mem #(
           bid_o <= b_pending[chosen].id;
           bresp_o <= b_pending[chosen].resp;
           bvalid_o <= 1'b1;
+          b_shown = '{b_pending[chosen].serial, b_pending[chosen].id, b_pending[chosen].addr,
+                      b_pending[chosen].beats, b_pending[chosen].resp, 0};
           b_pending.delete(chosen);
         end
       end

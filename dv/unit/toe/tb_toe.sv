@@ -208,9 +208,9 @@ module tb_toe #(
   );
 
   // HOST MEMORY AND REGISTERS
-  flt_axi_mem #(
+  flt_host_bfm #(
       .ID_BITS(IdBits)
-  ) memory (
+  ) host (
       .clk_i    (clk),
       .rst_ni   (bench_rst_n),
       .awid_i   (awid),
@@ -245,11 +245,7 @@ module tb_toe #(
       .rresp_o  (rresp),
       .rlast_o  (rlast),
       .rvalid_o (rvalid),
-      .rready_i (rready)
-  );
-
-  flt_apb_bfm apb (
-      .clk_i    (clk),
+      .rready_i (rready),
       .paddr_o  (paddr),
       .psel_o   (psel),
       .penable_o(penable),
@@ -277,6 +273,7 @@ module tb_toe #(
   real             port_gbps[Ports];
   int unsigned     port_monitor_errors[Ports];
   bit              port_clear[Ports];
+  bit              port_flush[Ports];
   int unsigned     completed_ids[$];
 
   bit                              direct = 1'b0;
@@ -339,6 +336,10 @@ module tb_toe #(
         bfm.clear_statistics();
         port_clear[p] = 1'b0;
       end
+      if (port_flush[p]) begin
+        bfm.flush();
+        port_flush[p] = 1'b0;
+      end
       bfm.rate = port_rate[p];
       port_frames[p] = bfm.frames_sent;
       port_bytes[p] = bfm.bytes_sent;
@@ -358,7 +359,7 @@ module tb_toe #(
 
   task automatic finish();
     int unsigned total;
-    total = errors + apb.errors + memory.errors;
+    total = errors + host.apb.errors + host.memory.errors + host.errors;
     for (int p = 0; p < Ports; p++) total += port_monitor_errors[p];
     if (total == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", total);
@@ -377,6 +378,7 @@ module tb_toe #(
   // Nothing drives the host bus or the MAC transmit side yet, and in reset
   // every output named by the reset rules must be low.
   int unsigned internal_reset_cycles = 0;  // rising edges since rst_n rose, before this one
+  bit          receive_on = 1'b0;          // a receive test has programmed rings
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) internal_reset_cycles <= 0;
@@ -390,9 +392,16 @@ module tb_toe #(
         if (bready || rready) error("bready or rready high in reset");
       end
       if ((!rst_n || internal_reset_cycles < 3) && pready) error("pready high in reset");
-      if (tx_tvalid != '0) error("m_tx_tvalid raised with no transmit source");
-      if (awvalid || wvalid || arvalid) error("AXI request with no client");
-      if (irq) error("irq_o high with no interrupt source");
+      if (!rst_n || internal_reset_cycles < 2) begin
+        if (tx_tvalid != '0 || awvalid || wvalid || arvalid || irq)
+          error("m_tx_tvalid, an AXI valid or irq_o high in reset");
+      end
+      // Without rings or connections nothing may reach the host or the wire.
+      if (!receive_on) begin
+        if (tx_tvalid != '0) error("m_tx_tvalid raised with no transmit source");
+        if (awvalid || wvalid || arvalid) error("AXI request with no client");
+        if (irq) error("irq_o high with no interrupt source");
+      end
     end
   end
 
@@ -423,12 +432,12 @@ module tb_toe #(
   // REGISTER HELPERS
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
     logic slverr;
-    apb.read(addr, data, slverr);
+    host.apb.read(addr, data, slverr);
     if (slverr) error($sformatf("pslverr on read of 0x%04h", addr));
   endtask
 
   task automatic reg_write(logic [15:0] addr, logic [31:0] data);
-    apb.write_check(addr, data);
+    host.apb.write_check(addr, data);
   endtask
 
   task automatic read_counters(output counters_t values);
@@ -446,12 +455,12 @@ module tb_toe #(
     longint unsigned start;
     longint unsigned init_one_cycle;
     reg_write(RegCtrl, 32'h1);
-    enable_write_cycle = apb.last_done_cycle;
+    enable_write_cycle = host.apb.last_done_cycle;
     start = cycle;
     forever begin
       reg_read(RegStatus, status);
       if (status[StatusInitDone]) break;
-      init_zero_cycle = apb.last_done_cycle;
+      init_zero_cycle = host.apb.last_done_cycle;
       if (status[StatusCfgError]) error("CFG_ERROR with the default pool sizes");
       if (cycle - start > timeout) begin
         error("INIT_DONE not set");
@@ -459,7 +468,7 @@ module tb_toe #(
       end
     end
     // tready must be up in the cycle after the one that showed INIT_DONE
-    init_one_cycle = apb.last_done_cycle;
+    init_one_cycle = host.apb.last_done_cycle;
     repeat (2) @(negedge clk);
     for (int p = 0; p < Ports; p++) begin
       if (!ready_seen[p] || first_ready_cycle[p] > init_one_cycle + 1)
@@ -501,6 +510,7 @@ module tb_toe #(
       id = completed_ids.pop_front();
       for (int i = 0; i < GlobalCounters; i++) if (frame_effect[id][i]) expected[i]++;
       frame_effect.delete(id);
+      segment_delivered(id);
     end
   end
 
@@ -863,128 +873,128 @@ module tb_toe #(
     repeat (4) @(negedge clk);
 
     // reset values
-    apb.read_check(RegId, IdValue);
-    apb.read_check(RegId + 1, IdValue);
-    apb.read_check(RegId + 3, IdValue);
-    apb.read_check(RegBuild, BuildValue);
-    apb.read_check(RegCtrl, 32'h0);
-    apb.read_check(RegStatus, StatusCmdIdle);
-    apb.read_check(RegPoolCount0, 32'd1024);
-    apb.read_check(RegPoolCount1, 32'd160);
-    apb.read_check(RegPoolCount2, 32'd49);
-    apb.read_check(RegAdmit, 32'h0);
-    apb.read_check(RegTickCycles, 32'd533);
-    apb.read_check(RegFragTimeout, 32'd30000);
-    apb.read_check(RegIrqModCount, 32'd1);
-    apb.read_check(RegIrqModTime, 32'h0);
-    apb.read_check(RegIrqStatus, 32'h0);
-    apb.read_check(RegIrqMask, 32'h0);
-    apb.read_check(RegErrCause, 32'h0);
-    apb.read_check(RegTsDiv, 32'd1000);
-    for (int i = 0; i < GlobalCounters; i++) apb.read_check(RegCounters + 16'(4 * i), 32'h0);
+    host.apb.read_check(RegId, IdValue);
+    host.apb.read_check(RegId + 1, IdValue);
+    host.apb.read_check(RegId + 3, IdValue);
+    host.apb.read_check(RegBuild, BuildValue);
+    host.apb.read_check(RegCtrl, 32'h0);
+    host.apb.read_check(RegStatus, StatusCmdIdle);
+    host.apb.read_check(RegPoolCount0, 32'd1024);
+    host.apb.read_check(RegPoolCount1, 32'd160);
+    host.apb.read_check(RegPoolCount2, 32'd49);
+    host.apb.read_check(RegAdmit, 32'h0);
+    host.apb.read_check(RegTickCycles, 32'd533);
+    host.apb.read_check(RegFragTimeout, 32'd30000);
+    host.apb.read_check(RegIrqModCount, 32'd1);
+    host.apb.read_check(RegIrqModTime, 32'h0);
+    host.apb.read_check(RegIrqStatus, 32'h0);
+    host.apb.read_check(RegIrqMask, 32'h0);
+    host.apb.read_check(RegErrCause, 32'h0);
+    host.apb.read_check(RegTsDiv, 32'd1000);
+    for (int i = 0; i < GlobalCounters; i++) host.apb.read_check(RegCounters + 16'(4 * i), 32'h0);
 
     // field widths: reserved bits read as zero
-    apb.write_check(RegAdmit, 32'hFFFF_FFFF);
-    apb.read_check(RegAdmit, 32'h7);
-    apb.write_check(RegFragTimeout, 32'hFFFF_FFFF);
-    apb.read_check(RegFragTimeout, 32'hFFFF);
-    apb.write_check(RegIrqModCount, 32'hFFFF_FFFF);
-    apb.read_check(RegIrqModCount, 32'hFFFF);
-    apb.write_check(RegIrqModTime, 32'hFFFF_FFFF);
-    apb.read_check(RegIrqModTime, 32'hFFFF);
-    apb.write_check(RegIrqMask, 32'hFFFF_FFFF);
-    apb.read_check(RegIrqMask, 32'h3F);
-    apb.write_check(RegCtrl, 32'h0);
-    apb.read_check(RegCtrl, 32'h0);
+    host.apb.write_check(RegAdmit, 32'hFFFF_FFFF);
+    host.apb.read_check(RegAdmit, 32'h7);
+    host.apb.write_check(RegFragTimeout, 32'hFFFF_FFFF);
+    host.apb.read_check(RegFragTimeout, 32'hFFFF);
+    host.apb.write_check(RegIrqModCount, 32'hFFFF_FFFF);
+    host.apb.read_check(RegIrqModCount, 32'hFFFF);
+    host.apb.write_check(RegIrqModTime, 32'hFFFF_FFFF);
+    host.apb.read_check(RegIrqModTime, 32'hFFFF);
+    host.apb.write_check(RegIrqMask, 32'hFFFF_FFFF);
+    host.apb.read_check(RegIrqMask, 32'h3F);
+    host.apb.write_check(RegCtrl, 32'h0);
+    host.apb.read_check(RegCtrl, 32'h0);
 
     // read and write of every RW field
     for (int round = 0; round < 4; round++) begin
       logic [31:0] value;
       value = $urandom;
-      apb.write_check(RegAdmit, value & 32'h7);
-      apb.read_check(RegAdmit, value & 32'h7);
-      apb.write_check(RegFragTimeout, value & 32'hFFFF);
-      apb.read_check(RegFragTimeout, value & 32'hFFFF);
-      apb.write_check(RegIrqModCount, value >> 16);
-      apb.read_check(RegIrqModCount, value >> 16);
-      apb.write_check(RegIrqModTime, value & 32'h0F0F);
-      apb.read_check(RegIrqModTime, value & 32'h0F0F);
-      apb.write_check(RegIrqMask, value & 32'h3F);
-      apb.read_check(RegIrqMask, value & 32'h3F);
+      host.apb.write_check(RegAdmit, value & 32'h7);
+      host.apb.read_check(RegAdmit, value & 32'h7);
+      host.apb.write_check(RegFragTimeout, value & 32'hFFFF);
+      host.apb.read_check(RegFragTimeout, value & 32'hFFFF);
+      host.apb.write_check(RegIrqModCount, value >> 16);
+      host.apb.read_check(RegIrqModCount, value >> 16);
+      host.apb.write_check(RegIrqModTime, value & 32'h0F0F);
+      host.apb.read_check(RegIrqModTime, value & 32'h0F0F);
+      host.apb.write_check(RegIrqMask, value & 32'h3F);
+      host.apb.read_check(RegIrqMask, value & 32'h3F);
     end
-    apb.write_check(RegPoolCount0, 32'd1000);
-    apb.write_check(RegPoolCount1, 32'd150);
-    apb.write_check(RegPoolCount2, 32'd40);
-    apb.write_check(RegTickCycles, 32'd600);
-    apb.write_check(RegTsDiv, 32'd900);
-    apb.read_check(RegPoolCount0, 32'd1000);
-    apb.read_check(RegPoolCount1, 32'd150);
-    apb.read_check(RegPoolCount2, 32'd40);
-    apb.read_check(RegTickCycles, 32'd600);
-    apb.read_check(RegTsDiv, 32'd900);
+    host.apb.write_check(RegPoolCount0, 32'd1000);
+    host.apb.write_check(RegPoolCount1, 32'd150);
+    host.apb.write_check(RegPoolCount2, 32'd40);
+    host.apb.write_check(RegTickCycles, 32'd600);
+    host.apb.write_check(RegTsDiv, 32'd900);
+    host.apb.read_check(RegPoolCount0, 32'd1000);
+    host.apb.read_check(RegPoolCount1, 32'd150);
+    host.apb.read_check(RegPoolCount2, 32'd40);
+    host.apb.read_check(RegTickCycles, 32'd600);
+    host.apb.read_check(RegTsDiv, 32'd900);
 
     // read-only registers refuse writes
     foreach (read_only[i]) begin
       logic [31:0] old_value;
-      apb.read(read_only[i], old_value, slverr);
-      apb.write_check(read_only[i], ~old_value, 1'b1);
-      apb.read_check(read_only[i], old_value);
+      host.apb.read(read_only[i], old_value, slverr);
+      host.apb.write_check(read_only[i], ~old_value, 1'b1);
+      host.apb.read_check(read_only[i], old_value);
     end
 
     // W1C registers with nothing pending
-    apb.write_check(RegIrqStatus, 32'hFFFF_FFFF);
-    apb.read_check(RegIrqStatus, 32'h0);
-    apb.write_check(RegErrCause, 32'hFFFF_FFFF);
-    apb.read_check(RegErrCause, 32'h0);
+    host.apb.write_check(RegIrqStatus, 32'hFFFF_FFFF);
+    host.apb.read_check(RegIrqStatus, 32'h0);
+    host.apb.write_check(RegErrCause, 32'hFFFF_FFFF);
+    host.apb.read_check(RegErrCause, 32'h0);
 
     // unmapped addresses
     foreach (unmapped[i]) begin
-      apb.read_check(unmapped[i], 32'h0, 32'h0, 1'b1);
-      apb.write_check(unmapped[i], 32'h1, 1'b1);
+      host.apb.read_check(unmapped[i], 32'h0, 32'h0, 1'b1);
+      host.apb.write_check(unmapped[i], 32'h1, 1'b1);
     end
 
     // partial strobes are refused and ignored
-    apb.write_check(RegIrqMask, 32'h0);
-    apb.write_check(RegIrqMask, 32'h3F, 1'b1, 4'h1);
-    apb.write_check(RegIrqMask, 32'h3F, 1'b1, 4'hE);
-    apb.write_check(RegIrqMask, 32'h3F, 1'b1, 4'h0);
-    apb.read_check(RegIrqMask, 32'h0);
-    apb.write_check(RegPoolCount0, 32'd7, 1'b1, 4'h7);
-    apb.read_check(RegPoolCount0, 32'd1000);
+    host.apb.write_check(RegIrqMask, 32'h0);
+    host.apb.write_check(RegIrqMask, 32'h3F, 1'b1, 4'h1);
+    host.apb.write_check(RegIrqMask, 32'h3F, 1'b1, 4'hE);
+    host.apb.write_check(RegIrqMask, 32'h3F, 1'b1, 4'h0);
+    host.apb.read_check(RegIrqMask, 32'h0);
+    host.apb.write_check(RegPoolCount0, 32'd7, 1'b1, 4'h7);
+    host.apb.read_check(RegPoolCount0, 32'd1000);
 
     // pool sizes beyond the segment buffer keep the engine disabled
     apply_reset(5);
-    apb.write_check(RegPoolCount2, 32'd200);
-    apb.write_check(RegCtrl, 32'h1);
+    host.apb.write_check(RegPoolCount2, 32'd200);
+    host.apb.write_check(RegCtrl, 32'h1);
     repeat (5000) @(negedge clk);
-    apb.read_check(RegStatus, StatusCmdIdle | 32'h2);
+    host.apb.read_check(RegStatus, StatusCmdIdle | 32'h2);
     if (rx_tready != '0) error("s_rx_tready high with CFG_ERROR");
 
     // before-enable registers are frozen once enabled
     apply_reset(5);
     enable_engine();
-    apb.read_check(RegCtrl, 32'h1);
-    apb.read_check(RegStatus, StatusCmdIdle | 32'h1);
-    apb.write_check(RegPoolCount0, 32'd5);
-    apb.write_check(RegPoolCount1, 32'd6);
-    apb.write_check(RegPoolCount2, 32'd7);
-    apb.write_check(RegTickCycles, 32'd8);
-    apb.write_check(RegTsDiv, 32'd9);
-    apb.read_check(RegPoolCount0, 32'd1024);
-    apb.read_check(RegPoolCount1, 32'd160);
-    apb.read_check(RegPoolCount2, 32'd49);
-    apb.read_check(RegTickCycles, 32'd533);
-    apb.read_check(RegTsDiv, 32'd1000);
+    host.apb.read_check(RegCtrl, 32'h1);
+    host.apb.read_check(RegStatus, StatusCmdIdle | 32'h1);
+    host.apb.write_check(RegPoolCount0, 32'd5);
+    host.apb.write_check(RegPoolCount1, 32'd6);
+    host.apb.write_check(RegPoolCount2, 32'd7);
+    host.apb.write_check(RegTickCycles, 32'd8);
+    host.apb.write_check(RegTsDiv, 32'd9);
+    host.apb.read_check(RegPoolCount0, 32'd1024);
+    host.apb.read_check(RegPoolCount1, 32'd160);
+    host.apb.read_check(RegPoolCount2, 32'd49);
+    host.apb.read_check(RegTickCycles, 32'd533);
+    host.apb.read_check(RegTsDiv, 32'd1000);
 
     // the rest stays writable
-    apb.write_check(RegAdmit, 32'h6);
-    apb.read_check(RegAdmit, 32'h6);
-    apb.write_check(RegFragTimeout, 32'd100);
-    apb.read_check(RegFragTimeout, 32'd100);
-    apb.write_check(RegIrqModCount, 32'd8);
-    apb.read_check(RegIrqModCount, 32'd8);
-    apb.write_check(RegIrqMask, 32'h3F);
-    apb.read_check(RegIrqMask, 32'h3F);
+    host.apb.write_check(RegAdmit, 32'h6);
+    host.apb.read_check(RegAdmit, 32'h6);
+    host.apb.write_check(RegFragTimeout, 32'd100);
+    host.apb.read_check(RegFragTimeout, 32'd100);
+    host.apb.write_check(RegIrqModCount, 32'd8);
+    host.apb.read_check(RegIrqModCount, 32'd8);
+    host.apb.write_check(RegIrqMask, 32'h3F);
+    host.apb.read_check(RegIrqMask, 32'h3F);
     repeat (50) @(negedge clk);
   endtask
 
@@ -1020,14 +1030,14 @@ module tb_toe #(
   task automatic first_access(logic [15:0] addr, logic [31:0] value);
     logic [31:0] data;
     logic slverr;
-    apb.access(1'b0, addr, 32'h0, 4'h0, data, slverr, 1'b1);
+    host.apb.access(1'b0, addr, 32'h0, 4'h0, data, slverr, 1'b1);
     $display("[%0d] first access after reset: %0d wait states, done %0d cycles after setup", cycle,
-             apb.last_waits, apb.last_done_cycle - apb.last_setup_cycle);
+             host.apb.last_waits, host.apb.last_done_cycle - host.apb.last_setup_cycle);
     if (data !== value || slverr)
       error($sformatf("first access to 0x%04h read 0x%08h pslverr %b", addr, data, slverr));
-    if (apb.last_done_cycle - apb.last_setup_cycle != 3 || apb.last_waits != 2)
+    if (host.apb.last_done_cycle - host.apb.last_setup_cycle != 3 || host.apb.last_waits != 2)
       error($sformatf("first access: %0d wait states, done %0d cycles after setup, expected 2 and 3",
-                      apb.last_waits, apb.last_done_cycle - apb.last_setup_cycle));
+                      host.apb.last_waits, host.apb.last_done_cycle - host.apb.last_setup_cycle));
   endtask
 
   task automatic test_reset();
@@ -1054,14 +1064,14 @@ module tb_toe #(
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     fork
-      apb.write_check(RegIrqMask, 32'h15);
+      host.apb.write_check(RegIrqMask, 32'h15);
       begin
         repeat (8) @(negedge clk);
         rst_n = 1'b1;
       end
     join
-    apb.read_check(RegIrqMask, 32'h15);
-    apb.write_check(RegIrqMask, 32'h0);
+    host.apb.read_check(RegIrqMask, 32'h15);
+    host.apb.write_check(RegIrqMask, 32'h0);
 
     // held off while disabled
     repeat (300) @(negedge clk);
@@ -1241,6 +1251,10 @@ module tb_toe #(
     end
   endtask
 
+`include "tb_toe_peer.svh"
+`include "tb_toe_score.svh"
+`include "tb_toe_rx.svh"
+
   // MAIN
   initial begin
     string test;
@@ -1258,6 +1272,7 @@ module tb_toe #(
     for (int p = 0; p < Ports; p++) begin
       port_rate[p] = 0;
       port_clear[p] = 1'b0;
+      port_flush[p] = 1'b0;
       ready_seen[p] = 1'b0;
     end
     direct_tvalid = '0;
@@ -1273,7 +1288,8 @@ module tb_toe #(
       "mixed":     test_mixed(frames);
       "linerate":  test_linerate(frames, small_frames);
       "midreset":  test_midreset(frames);
-      default:     error($sformatf("unknown test %s", test));
+      default:     if (is_receive_test(test)) run_receive_test_body(test, frames);
+                   else error($sformatf("unknown test %s", test));
     endcase
     finish();
   end

@@ -16,7 +16,8 @@ module tb_conn_ref;
   // CLOCK AND DUT
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
-  always #1 clk_i = ~clk_i;
+  // Half period of two leaves the ready probe a step to settle before the edge
+  always #2 clk_i = ~clk_i;
 
   logic                                init_done_o;
   logic            [             31:0] tick_i;
@@ -344,6 +345,153 @@ module tb_conn_ref;
     error_count += error_o;
   endfunction
 
+  // ARBITER RULES
+  localparam int unsigned CommitRun = 2;
+  localparam int unsigned LowerPorts = 2;
+  localparam int unsigned CommitBound = 1;
+  localparam int unsigned LowerBound = LowerPorts * (CommitRun + 1) - 1;
+
+  int          slot_parity = -1;  // learned after every state clear
+  int unsigned commit_run = 0;
+  bit          other_last = 1'b0;  // other-event port granted last
+  bit          cmd_in_pipeline = 1'b0;
+  int unsigned cmd_accepted_at = 0;
+  int unsigned waited[3];
+  int unsigned longest_wait[3];
+  bit          over_bound[3];
+  int unsigned turn_grants = 0;
+  int unsigned rotation_grants = 0;
+  int unsigned first_rotations = 0;  // rotation decided before any lower grant since reset
+  bit          lower_granted = 1'b0;
+  int unsigned probes = 0;
+
+  function automatic void clear_arbiter();
+    slot_parity = -1;
+    commit_run = 0;
+    other_last = 1'b0;
+    lower_granted = 1'b0;
+    cmd_in_pipeline = 1'b0;
+    waited = '{default: 0};
+    over_bound = '{default: 0};
+  endfunction
+
+  function automatic void count_wait(int port, string name, bit waiting, bit taken,
+                                     int unsigned bound);
+    if (taken) begin
+      if (waited[port] > longest_wait[port]) longest_wait[port] = waited[port];
+      waited[port] = 0;
+      over_bound[port] = 1'b0;
+    end else if (waiting) begin
+      waited[port]++;
+      if (waited[port] > bound && !over_bound[port]) begin
+        fail($sformatf("%s port waited more than %0d slots", name, bound));
+        over_bound[port] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Expected readies from the port rules, built without the port's own valid
+  function automatic void check_arbiter();
+    bit cmd_busy_now;
+    bit other_waiting;
+    bit cmd_waiting;
+    bit turn;
+    bit lower_allowed;
+    bit commit_taken;
+    bit other_taken;
+    bit cmd_taken;
+    logic [2:0] expected;
+    logic [2:0] seen;
+    // Waits of items held through a reset start when the state clear ends
+    if (init_done_o !== 1'b1) return;
+    seen = {cmd_ready_o, other_ready_o, commit_ready_o};
+
+    // The run count is clear after reset, so the first slot has commit_ready_o high
+    if (slot_parity < 0) slot_parity = commit_ready_o === 1'b1 ? cycle % 2 : (cycle + 1) % 2;
+    if (cycle % 2 != slot_parity) begin
+      if (seen !== 3'b000) fail($sformatf("readies %b outside a slot", seen));
+      return;
+    end
+
+    cmd_busy_now = cmd_in_pipeline && cycle - cmd_accepted_at < OutputDelay;
+    other_waiting = other_valid_i;
+    cmd_waiting = cmd_valid_i && !cmd_busy_now;
+    turn = commit_run >= CommitRun;
+    lower_allowed = turn || !commit_valid_i;
+    expected[0] = !(turn && (other_waiting || cmd_waiting));
+    expected[1] = lower_allowed && !(cmd_waiting && other_last);
+    expected[2] = lower_allowed && !cmd_busy_now && !(other_waiting && !other_last);
+    if (seen !== expected)
+      fail($sformatf(
+           "readies %b (cmd, other, commit), expected %b: valids %b%b%b, run %0d, other last %0d, command busy %0d",
+           seen,
+           expected,
+           cmd_valid_i,
+           other_valid_i,
+           commit_valid_i,
+           commit_run,
+           other_last,
+           cmd_busy_now
+           ));
+
+    // State follows what the unit took
+    commit_taken = commit_valid_i && commit_ready_o;
+    other_taken = other_valid_i && other_ready_o;
+    cmd_taken = cmd_valid_i && cmd_ready_o;
+    if ((other_taken || cmd_taken) && commit_valid_i) turn_grants++;
+    if ((other_taken || cmd_taken) && other_waiting && cmd_waiting) begin
+      rotation_grants++;
+      if (!lower_granted) first_rotations++;
+    end
+    if (commit_taken && (other_waiting || cmd_waiting)) commit_run++;
+    if (other_taken || cmd_taken) begin
+      commit_run = 0;
+      other_last = other_taken;
+      lower_granted = 1'b1;
+    end
+    if (cmd_taken) begin
+      cmd_in_pipeline = 1'b1;
+      cmd_accepted_at = cycle;
+    end
+
+    count_wait(0, "commit", commit_valid_i, commit_taken, CommitBound);
+    count_wait(1, "other-event", other_waiting, other_taken, LowerBound);
+    count_wait(2, "command", cmd_waiting, cmd_taken, LowerBound);
+  endfunction
+
+  // Each cycle one port's valid is inverted for a moment and its ready must hold
+  always @(negedge clk_i) begin
+    int port;
+    logic ready_seen;
+    if (rst_ni && init_done_o === 1'b1) begin
+      port = cycle % 3;
+      unique case (port)
+        0: begin
+          ready_seen = commit_ready_o;
+          commit_valid_i = !commit_valid_i;
+          #1;
+          if (commit_ready_o !== ready_seen) fail("commit_ready_o follows commit_valid_i");
+          commit_valid_i = !commit_valid_i;
+        end
+        1: begin
+          ready_seen = other_ready_o;
+          other_valid_i = !other_valid_i;
+          #1;
+          if (other_ready_o !== ready_seen) fail("other_ready_o follows other_valid_i");
+          other_valid_i = !other_valid_i;
+        end
+        default: begin
+          ready_seen = cmd_ready_o;
+          cmd_valid_i = !cmd_valid_i;
+          #1;
+          if (cmd_ready_o !== ready_seen) fail("cmd_ready_o follows cmd_valid_i");
+          cmd_valid_i = !cmd_valid_i;
+        end
+      endcase
+      probes++;
+    end
+  end
+
   // PORT DRIVERS AND MONITOR
   function automatic bit take(ref item_t queue[$], input int port, output item_t item);
     if (queue.size() == 0) return 1'b0;
@@ -384,6 +532,7 @@ module tb_conn_ref;
       exc_credit_i <= 1'b0;
       credit_budget = 0;
       credit_at = 0;
+      clear_arbiter();
       if (commit_ready_o === 1'b1 || other_ready_o === 1'b1 || cmd_ready_o === 1'b1)
         fail("ready asserted in reset");
     end else begin
@@ -393,8 +542,7 @@ module tb_conn_ref;
       // Handshake rules
       if (!init_done_o && (commit_ready_o || other_ready_o || cmd_ready_o))
         fail("ready before init_done");
-      if (other_ready_o && commit_valid_i) fail("other_ready_o with a commit valid");
-      if (cmd_ready_o && (commit_valid_i || other_valid_i)) fail("cmd_ready_o with an event valid");
+      check_arbiter();
 
       // Acceptance
       accepts = 0;
@@ -752,12 +900,15 @@ module tb_conn_ref;
     d = 64;
     q = 100;
 
-    // Reset with a commit waiting from the first cycle after the release
+    // Reset with all three ports waiting from the first cycle after the release
     peer[a] = '{default: '0};
     push(make_commit(a, 32'd0, 10, FlagsAck, 32'd0, 32'd0, 1'b0, 32'd0));
+    push(make_other(EV_CREDIT, a, 32'd0));
+    push(make_cmd(CMD_MODIFY, a, '0, 1'b1));
     do_reset(3);
     wait_init();
     drain();
+    if (first_rotations == 0) fail("no rotation decided before the first lower grant");
 
     // Installs, a second install refused, a modify and a retrieve of nothing
     install(a, 32'h1000_0000, 1'b1);
@@ -790,6 +941,24 @@ module tb_conn_ref;
     push(data_segment(b, 1460));
     push(data_segment(b, 1460));
     drain();
+
+    // Commit backlog with both lower ports waiting
+    sync(b);
+    repeat (24) push(data_segment(b, 10));
+    repeat (6) push(make_other(EV_CREDIT, d, model.state[d].rcv_nxt + 32'd4000));
+    repeat (4) push(make_cmd(CMD_MODIFY, q, '0, 1'b1));
+    drain();
+    if (longest_wait[0] != CommitBound || longest_wait[1] != LowerBound ||
+        longest_wait[2] != LowerBound)
+      fail($sformatf(
+           "longest waits %0d %0d %0d under a commit backlog, expected %0d %0d %0d",
+           longest_wait[0],
+           longest_wait[1],
+           longest_wait[2],
+           CommitBound,
+           LowerBound,
+           LowerBound
+           ));
 
     // Pure ACKs, one past snd_nxt without and with a credit
     push(pure_ack(a, 100));
@@ -1045,6 +1214,7 @@ module tb_conn_ref;
   // RANDOM
   int unsigned active[ActiveConns];
   bit double_pending[Conns];
+  int unsigned credit_hold = 0;  // events at the start of a run without credits
 
   function automatic item_t random_commit(int unsigned id);
     item_t item;
@@ -1167,7 +1337,8 @@ module tb_conn_ref;
 
     for (int unsigned n = 0; n < events; n++) begin
       // Periods without credits and input gaps
-      if (n % 2000 == 0) credit_rate = $urandom_range(3) == 0 ? 0 : $urandom_range(5, 40);
+      if (n % 2000 == 0 || n == credit_hold)
+        credit_rate = n < credit_hold || $urandom_range(3) == 0 ? 0 : $urandom_range(5, 40);
       if (n % 5000 == 4999) begin
         drain();
         check_quarantine();
@@ -1283,6 +1454,8 @@ module tb_conn_ref;
       "directed": run_directed();
       "random": run_random(events);
       "reset": begin
+        // Exceptions just after a reset must find the credit count cleared
+        credit_hold = events / 8;
         for (int unsigned round = 0; round < 3; round++) begin
           fork
             run_random(events);
@@ -1319,8 +1492,13 @@ module tb_conn_ref;
              reason_count[EXC_RST], reason_count[EXC_FIN], reason_count[EXC_SYN],
              reason_count[EXC_URG], reason_count[EXC_UNCLASSIFIED], reason_count[EXC_QUARANTINE]);
     $display("same connection at distance two %0d, four %0d", distance_two, distance_four);
+    $display("longest waits in slots: commit %0d other %0d command %0d, turn grants %0d, rotation grants %0d, probes %0d",
+             longest_wait[0], longest_wait[1], longest_wait[2], turn_grants, rotation_grants,
+             probes);
     if (compared == 0) fail("nothing compared");
     if (distance_two == 0 || distance_four == 0) fail("no forwarding case");
+    if (turn_grants == 0 || rotation_grants == 0) fail("no lower-port turn or rotation case");
+    if (probes == 0) fail("no ready probe");
     for (int o = DEC_COMPLETE; o <= DEC_CREDIT; o++)
     if (outcome_count[o] == 0) fail($sformatf("outcome %s never seen", conn_outcome_e'(o)));
     if (errors == 0) $display("TEST PASSED");

@@ -189,6 +189,14 @@ other lower ports is granted at most once ahead of it and each lower grant
 follows at most N commits. A source added later joins the rotation as one
 more lower port and raises that bound by N + 1 slots.
 
+Waits start no earlier than the cycle ``init_done_o`` rises. A reset clears
+the commit count and restarts the rotation. The first slot after the state
+clear is the first cycle in which ``commit_ready_o`` can rise. A command is
+held off (``cmd_ready_o`` low) for the three cycles after its acceptance and
+is subject only to the other rules from the cycle its response appears. In a
+slot, ``other_ready_o`` and ``cmd_ready_o`` are high whenever none of the rules
+above holds them low.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 20 50

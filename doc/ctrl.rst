@@ -369,6 +369,188 @@ are how ``flt_ctrl_regs`` implements the parts that the map leaves open.
   ``conn_ctr_sel_o`` as ``{index, connection}``. ``CONN_CTR_DATA`` returns
   ``conn_ctr_data_i`` as it stands in the access phase.
 
+Per-connection counters
+-----------------------
+
+``flt_ctrl_ctr`` keeps eight 32-bit counters for every connection, one
+256-bit record per connection in a ``flt_ram_1r1w`` of ``CFG.conn_count``
+words, with counter i in bits 32i+31 to 32i. Every decision of ``flt_conn``
+reads its connection's record, adds to it and writes it back. The counters
+wrap at 2^32 and are not cleared by reads.
+
+Counting rules
+~~~~~~~~~~~~~~
+
+A decision adds to its own connection's record as follows. Every other
+decision, including EV_READ_FAIL rollbacks and credits, changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - index
+     - counter
+     - added per decision
+   * - 0
+     - segments received
+     - one for kind EV_COMMIT with any outcome but DEC_STALE and
+       DEC_QUARANTINE
+   * - 1
+     - payload bytes received
+     - ``end_seq - seq`` modulo 2^32 for EV_COMMIT with DEC_COMPLETE
+   * - 2
+     - segments dropped
+     - one for EV_COMMIT with DEC_REJECT, DEC_PAWS, DEC_EXC_DROP or
+       DEC_STOPPED
+   * - 3, 4, 5
+     - segments sent, retransmissions, duplicate ACKs received
+     - nothing yet, reads zero
+   * - 6
+     - placement errors
+     - one for EV_PLACE_FAIL with DEC_ROLLBACK
+   * - 7
+     - out-of-order segments held
+     - nothing yet, reads zero
+
+A DEC_ACK or DEC_EXCEPTION commit is counted as received but never as
+dropped. For DEC_COMPLETE the segment end is ``seq`` plus the payload length,
+so counter 1 grows by exactly the advance of ``rcv_nxt``.
+
+Pipeline
+~~~~~~~~
+
+A decision is registered in the cycle after it is presented and reads the
+RAM there (issue). In the next cycle the record is merged and the four adds
+are made (update), and in the cycle after it is written. The RAM does not yet
+hold the records of the two operations ahead of a read, so we forward the
+record in the write stage and the one written in the previous cycle. Any
+sequence of decisions and clears on one connection is therefore counted in
+order. The byte count is subtracted in the issue stage, so no stage has more
+than one 32-bit add.
+
+An install clear (``clear_valid_i``, ``clear_id_i``) writes a zero record. It
+issues in the cycle after it is presented, or one cycle later when a decision
+was presented in the same cycle. A clear therefore follows every decision
+presented up to its own cycle and comes before every later one. Two clears
+must be at least two cycles apart, which one clear per command always is.
+
+Window
+~~~~~~
+
+``conn_ctr_sel_i`` carries ``{index, connection}`` from ``CONN_CTR_SEL``.
+The record is read again whenever the selection changes or a decision or
+clear of the selected connection has issued, in a cycle in which no
+decision issues. The next cycle is always free, because decisions are at
+least two cycles apart. ``conn_ctr_data_o`` is driven from the read data
+through the forwarding and index multiplexers without a flop, and holds its
+value between reads. The exact timing is the following.
+
+- A decision takes effect in the cycle after it is presented, and a clear
+  in the cycle it issues.
+- ``conn_ctr_data_o`` in cycle x is the counter selected in cycle x-1, with
+  every change that took effect up to cycle x-2.
+- When ``dec_valid_i`` was high in cycle x-2, it is instead the value of
+  cycle x-1.
+
+The window is thus valid two cycles after the selection changes and
+includes every decision presented up to three cycles before. An index of 8
+or more, or a connection of ``CFG.conn_count`` or more, reads zero.
+
+Reset
+~~~~~
+
+``rst_ni`` clears the pipeline and sets the window to zero. The unit then
+writes a zero record to one address per cycle, and ``init_done_o`` is high
+from the ``CFG.conn_count``-th cycle after the release, counting the first
+cycle after it as cycle 0. ``flt_conn`` clears its state in the same number
+of cycles and keeps its readies low until then, so no decision is presented
+during the clear, and an assertion checks this. A clear presented during the
+clear is dropped, which changes nothing because every record becomes zero.
+The window reads zero until the first decision takes effect.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 30 38
+
+   * - signal
+     - dir
+     - type
+     - meaning
+   * - ``init_done_o``
+     - out
+     - 1
+     - record clear finished
+   * - ``dec_valid_i``, ``dec_i``
+     - in
+     - ``dec_t``, default ``flt_pkg::conn_decision_t``
+     - ``flt_conn`` ``dec_valid_o`` and ``dec_o``, at least two cycles
+       apart
+   * - ``clear_valid_i``, ``clear_id_i``
+     - in
+     - ``flt_pkg::conn_id_t``
+     - install clear of one connection
+   * - ``conn_ctr_sel_i``
+     - in
+     - 16
+     - ``[15:12]`` index, ``[11:0]`` connection
+   * - ``conn_ctr_data_o``
+     - out
+     - 32
+     - selected counter, as above
+
+Verification
+~~~~~~~~~~~~
+
+``dv/unit/ctrl_ctr`` drives decisions at up to one every two cycles, three
+quarters of them on four connections, with every kind and outcome and byte
+counts up to 9,018 or any 32-bit distance, so that counter 1 wraps. Clears
+come on the same connections, in the cycle of a decision of the same or
+another connection and in the cycles around it. The selection moves at
+random, in some phases every cycle, and includes indices from 8 to 15 and
+connections past ``CFG.conn_count``. The testbench model applies the rules
+above and checks ``conn_ctr_data_o`` in every cycle, in reset too, and
+``init_done_o`` against the clear length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 58 28
+
+   * - test
+     - stimulus
+     - result (full build, seed 1)
+   * - directed
+     - every kind and outcome back to back on one connection with each
+       counter selected in turn, clears with and around decisions, the
+       selection moving every cycle and in the cycle of a decision,
+       selections outside the record, a sweep of all 16 indices
+     - 819 decisions, 6,220 cycles checked
+   * - random
+     - 30,000 cycles, decisions in 80 and then 100 percent of the allowed
+       cycles, one clear in 100 cycles
+     - 13,910 decisions, 34,292 cycles checked
+   * - reset
+     - 10 resets at random points of a cycle in random traffic, each
+       followed by a clear and a selection change in the first cycle after
+       the release and a decision in the first cycle of ``init_done_o``
+     - 8,372 decisions, 64,103 cycles checked
+
+``scripts/unit_test.sh dv/unit/ctrl_ctr`` runs seven runs, four on the full
+build and three on the reduced build (256 connections), in about 30 s with
+the two builds. Twelve one-line faults in ``flt_ctrl_ctr`` (either
+forwarding path, their priority, the refresh after a blocked read, the
+refresh on an update, the outcome sets of counters 0, 2 and 6, the byte
+condition, the index limit, the clear order and the reset clear) were each
+caught. The clear order fault was caught by its assertion and the reset
+clear fault by the reset test only.
+
+We have not synthesized the unit. The window output has no flop between
+the RAM and the port, so the path from the RAM through both multiplexers
+continues into the ``prdata`` multiplexer of ``flt_ctrl_regs``. Counters 3,
+4, 5 and 7 take half of the 1 Mbit RAM while they read zero.
+
 Verification
 ------------
 

@@ -444,7 +444,8 @@ All registers are 32 bits. Reserved bits read as zero and must be written as zer
      - ``CONN_CTR_DATA``
      - RO
      - 0
-     - the selected per-connection counter, two cycles after ``CONN_CTR_SEL`` is written
+     - the counter selected by the last write of ``CONN_CTR_SEL``; a read in the three cycles after that
+       write is held with wait states until the value is ready
    * - 0x188
      - ``QUAR_COUNT``
      - RO
@@ -532,7 +533,12 @@ Reads of the doorbell windows return zero. Counters are 32 bits, wrap, and are n
 
 Per-connection counters, by ``CONN_CTR_SEL`` index: 0 segments received, 1 payload bytes received,
 2 segments dropped, 3 segments sent, 4 retransmissions, 5 duplicate ACKs received, 6 placement errors,
-7 out-of-order segments held. They are cleared by install.
+7 out-of-order segments held. They are cleared by install. Counter 0 counts every segment of the installed connection that reaches the
+engine, except those dropped for a stale generation or a quarantine. Counter 1 adds the payload bytes of every
+in-order segment accepted. Counter 2 counts segments that changed nothing: failed checks, no buffer, PAWS, no
+exception credit, or a connection stopped or paused. Pure ACKs and exceptions are never counted as dropped.
+Counter 6 counts placement errors. Counters 3, 4, 5 and 7 read zero until transmit and the out-of-order store
+provide them. An index of 8 or more or a connection of the connection count or more reads zero.
 
 Host memory structures
 ----------------------

@@ -1,3 +1,4 @@
 rtl/top/flt_ctrl_regs.sv
 rtl/top/flt_ctrl_cmd.sv
 rtl/top/flt_ctrl_time.sv
+rtl/top/flt_ctrl_ctr.sv

@@ -173,7 +173,24 @@ module flt_ctrl_regs
   assign credit_valid_o = doorbell_write && credit_window;
   assign credit_o = '{id: doorbell_id, value: pwdata_i};
 
-  assign pready_o = ready_q && !(send_tail_valid_o && !send_tail_ready_i) && !(credit_valid_o && !credit_ready_i);
+  // A CONN_CTR_DATA read waits until the counter unit has read the record a CONN_CTR_SEL write selected
+  logic [1:0] ctr_settle_q;
+  logic       ctr_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_settle_q <= '0;
+    end else if (psel_i && penable_i && pready_o && pwrite_i && word_addr == AddrConnCtrSel) begin
+      ctr_settle_q <= 2'd2;
+    end else if (ctr_settle_q != '0) begin
+      ctr_settle_q <= ctr_settle_q - 2'd1;
+    end
+  end
+
+  assign ctr_wait = psel_i && !pwrite_i && word_addr == AddrConnCtrData && ctr_settle_q != '0;
+
+  assign pready_o = ready_q && !(send_tail_valid_o && !send_tail_ready_i) && !(credit_valid_o && !credit_ready_i)
+      && !ctr_wait;
 
   // CONFIGURATION REGISTERS
   logic enable_q;

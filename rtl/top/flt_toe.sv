@@ -132,6 +132,9 @@ module flt_toe
   doorbell_t credit;
   logic rx_enable_ready;
   logic rx_enable;
+  logic [15:0] conn_ctr_sel;
+  logic [31:0] conn_ctr_data;
+  logic ctr_init_done;
 
   flt_ctrl_regs #(
       .CFG(CFG)
@@ -187,9 +190,8 @@ module flt_toe
       .send_tail_valid_o(),
       .send_tail_ready_i(1'b1),
       .send_tail_o      (),
-      // Per-connection counters land with their unit and read as zero
-      .conn_ctr_sel_o   (),
-      .conn_ctr_data_i  ('0),
+      .conn_ctr_sel_o   (conn_ctr_sel),
+      .conn_ctr_data_i  (conn_ctr_data),
       .counter_inc_i    (counter_inc),
       .irq_event_i      (irq_event),
       .err_event_i      (err_event),
@@ -201,7 +203,8 @@ module flt_toe
   end
 
   // The receive path and the command queue run only once every table is initialized
-  assign rx_enable_ready = buffer_init_done && lookup_init_done && conn_init_done && place_init_done;
+  assign rx_enable_ready = buffer_init_done && lookup_init_done && conn_init_done && place_init_done &&
+      ctr_init_done;
   assign rx_enable = enable && rx_enable_ready;
 
   // TIMEBASE
@@ -516,6 +519,21 @@ module flt_toe
       .exc_drop_o     (exc_drop),
       .ecc_corrected_o(state_corrected),
       .error_o        (state_error)
+  );
+
+  // PER-CONNECTION COUNTERS
+  flt_ctrl_ctr #(
+      .CFG(CFG)
+  ) u_counters (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .init_done_o    (ctr_init_done),
+      .dec_valid_i    (conn_dec_valid),
+      .dec_i          (conn_dec),
+      .clear_valid_i  (conn_cmd_rsp_valid && conn_cmd_rsp.op == CMD_INSTALL && conn_cmd_rsp.status == CMD_OK),
+      .clear_id_i     (conn_cmd_rsp.id),
+      .conn_ctr_sel_i (conn_ctr_sel),
+      .conn_ctr_data_o(conn_ctr_data)
   );
 
   // HOST MEMORY CLIENTS

@@ -1,0 +1,2 @@
+-f rtl/top/flt_ctrl.f
+dv/unit/ctrl_ctr/tb_ctrl_ctr.sv

@@ -536,7 +536,8 @@ Per-connection counters, by ``CONN_CTR_SEL`` index: 0 segments received, 1 paylo
 7 out-of-order segments held. They are cleared by install. Counter 0 counts every segment of the installed connection that reaches the
 engine, except those dropped for a stale generation or a quarantine. Counter 1 adds the payload bytes of every
 in-order segment accepted. Counter 2 counts segments that changed nothing: failed checks, no buffer, PAWS, no
-exception credit, or a connection stopped or paused. Pure ACKs and exceptions are never counted as dropped.
+exception credit, or a connection stopped or paused. Pure ACKs and exceptions are never counted as dropped. A frame that fails the MAC, FCS, length or checksum checks is counted in counters 0
+and 2 when its headers matched the connection.
 Counter 6 counts placement errors. Counters 3, 4, 5 and 7 read zero until transmit and the out-of-order store
 provide them. An index of 8 or more or a connection of the connection count or more reads zero.
 

@@ -6,4 +6,7 @@ dv/common/flt_mac_mon.sv
 dv/common/flt_apb_bfm.sv
 dv/common/flt_axi_mem.sv
 dv/common/flt_host_bfm.sv
+dv/model/flt_ref_pkg.sv
+dv/common/flt_pcap_pkg.sv
+dv/common/flt_peer_pkg.sv
 dv/unit/toe/tb_toe.sv

@@ -1254,6 +1254,7 @@ module tb_toe #(
 `include "tb_toe_peer.svh"
 `include "tb_toe_score.svh"
 `include "tb_toe_rx.svh"
+`include "tb_toe_wire.svh"
 
   // MAIN
   initial begin
@@ -1288,6 +1289,7 @@ module tb_toe #(
       "mixed":     test_mixed(frames);
       "linerate":  test_linerate(frames, small_frames);
       "midreset":  test_midreset(frames);
+      "rx_wire":   test_rx_wire();
       default:     if (is_receive_test(test)) run_receive_test_body(test, frames);
                    else error($sformatf("unknown test %s", test));
     endcase

@@ -16,9 +16,9 @@ RAM wrappers
 ------------
 
 ``flt_ram_sp`` and ``flt_ram_1r1w`` are behavioural arrays in simulation. A
-build that defines ``FLT_SYNTH_MACROS`` will map them to the ASAP7 fakeram
-(single-port) and fakeregfile (1R1W) macros at the marked place in each
-wrapper. Nothing outside the wrappers may depend on how the array is built.
+build that defines ``FLT_SYNTH_MACROS`` (``make synth``) maps arrays above the
+flow's memory limit to grids of the ASAP7 fakeram (single-port) and
+fakeregfile (1R1W) macros, as doc/synth.rst describes. Nothing outside the wrappers may depend on how the array is built.
 
 .. list-table:: flt_ram_sp #(DEPTH, WIDTH)
    :header-rows: 1

@@ -1,0 +1,320 @@
+Synthesis and timing
+====================
+
+Flow
+----
+
+``make synth`` takes every unit at full size through the synthesis step of the
+ASAP7 OpenROAD reference flow and times the netlist at the slow corner. It runs
+outside CI. Each unit is synthesized alone, in ``build/synth/<unit>-<build>``,
+three runs at a time with one thread each. ``syn/config.mk`` and
+``syn/constraints.sdc`` are the only flow inputs, and ``make pnr`` is to use
+the same two files.
+
+The config selects the run by three variables:
+
+- ``UNIT`` is the top module, and its file list follows from it.
+- ``BUILD`` is ``100g`` or ``4x25g`` and sets the ``CFG`` parameter of the unit.
+- ``SIZE`` is ``full`` or ``small``, where ``small`` takes the 1/16
+  configurations that ``make pnr`` uses.
+
+Units whose RTL reads the port fields of the configuration (``flt_rx_parse``,
+``flt_bufmgr``, ``flt_egress``, ``flt_ctrl_regs`` and ``flt_place``) run in both
+builds. The others give the same netlist in both builds and run once, in the
+100G build.
+
+Synthesis uses the slang front end with ``-noabc``, the ``WC`` corner for
+mapping, and the ``WC`` and ``BC`` corners for timing. The flow refuses any
+inferred memory above 4,096 bits. Two arrays outside the RAM wrappers exceed it
+and get a higher limit for their unit only:
+
+- The request queue of ``flt_ackgen`` is a 16 x 356 register array, which is
+  mapped to flops.
+- The CRC-32C shift matrices of ``flt_place_move_digest`` are constants. Yosys
+  turns their 32-way selects into 32 x 1024 ROMs, which are mapped back to
+  logic.
+
+Timing
+------
+
+The synthesized netlist leaves every port net and every net to a macro pin
+unbuffered. An address net that reaches 256 register-file macros then reads as
+several nanoseconds, which no placed design would show. ``syn/timing.tcl``
+therefore buffers the ports and runs ``repair_design -pre_placement`` before it
+reports, as global placement will. The repair inserts buffers and resizes
+drivers for slew, capacitance and fanout, and it changes no logic. There is no
+placement, so wire delay is not in the figures, and a path that meets here with
+little slack can still fail after layout.
+
+The worst setup path of the clock group is taken at the ``WC`` corner. Recovery
+checks from ``rst_ni`` are reported in their own group, and are met in every
+unit, but they are not final before the reset tree is built.
+
+.. list-table:: Constraints
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - item
+     - value
+     - applies to
+   * - clock ``clk`` on ``clk_i``
+     - 1,876 ps
+     - every unit
+   * - input delay, maximum
+     - 562.8 ps
+     - every input but ``clk_i``, ``rst_ni`` included
+   * - input delay, minimum
+     - 25 ps
+     - every input but ``clk_i``
+   * - output delay, maximum
+     - 562.8 ps
+     - every output
+   * - output delay, minimum
+     - -15 ps
+     - every output
+   * - driving cell
+     - ``BUFx2_ASAP7_75t_R``
+     - every input but ``clk_i``
+   * - load
+     - 2 fF
+     - every output
+
+Each side of a port gets 30% of the period, because every unit port faces a
+flop of a neighbouring unit with some logic in between. A path from an input
+straight to an output is left 40% of the period. The constraints have no
+timing exceptions.
+
+Memory macros
+-------------
+
+The flow runs with ``FLT_SYNTH_MACROS`` defined. Under that define, the RAM
+wrappers ``flt_ram_sp`` and ``flt_ram_1r1w`` keep an array of up to 4,096 bits
+in flops and build a larger one from a grid of macros. The ECC wrappers build
+on the plain ones, so they follow the same rule. Without the define the
+wrappers are the behavioural arrays that every testbench uses.
+
+Single-port arrays take fakeram macros (``fakeram7_64x256``,
+``fakeram7_256x256``, ``fakeram7_2048x39``). Arrays with one read and one write
+port take fakeregfile macros (``fakeregfile_64x64``, ``fakeregfile_128x64``).
+The wrapper picks the macro that needs the fewest tiles, and a tie goes to the
+smaller macro.
+
+- Depth is split into banks. Only the addressed bank is enabled. The bank of a
+  read is registered one-hot, and the read data in the next cycle is the OR of
+  the banks, each gated by its own select flop. A binary bank number would
+  drive every bit of a 32-way mux from a few flops, and its buffer chains
+  alone took 1.5 ns in ``flt_place``.
+- Width is split into columns. The top column is padded with zeros.
+- The wrappers write whole words, so no write mask is needed. The fakeram
+  macros have none, and the fakeregfile mask is tied high.
+- A read and a write of the same 1R1W address in one cycle must return the old
+  word, as the wrapper rule requires. A real register file chosen for this
+  block must do the same.
+
+.. list-table:: Arrays mapped to macros, full size
+   :header-rows: 1
+   :widths: 34 18 26 22
+
+   * - array
+     - words x bits
+     - macro
+     - tiles
+   * - ``flt_bufmgr`` bank, four of them
+     - 4,096 x 576
+     - ``fakeram7_2048x39``
+     - 2 x 15 each
+   * - ``flt_bufmgr`` descriptors
+     - 4,096 x 144
+     - ``fakeregfile_128x64``
+     - 32 x 3
+   * - ``flt_lookup`` slot, four of them
+     - 2,048 x 320
+     - ``fakeram7_2048x39``
+     - 1 x 9 each
+   * - ``flt_conn`` state
+     - 4,096 x 576
+     - ``fakeregfile_128x64``
+     - 32 x 9
+   * - ``flt_ackgen`` templates
+     - 4,096 x 495
+     - ``fakeregfile_128x64``
+     - 32 x 8
+   * - ``flt_egress`` port FIFO, 4 x 25G only
+     - 512 x 263
+     - ``fakeregfile_128x64``
+     - 4 x 5 each
+   * - ``flt_place`` contexts, map and queues, eight arrays
+     - 4,096 x 7 to 356
+     - ``fakeregfile_128x64``
+     - 800 in all
+
+The macros have no Verilog model in the platform that fits these wrappers, so
+``syn/models`` holds one per macro, under the macro name of the Liberty file.
+The gate-level check of ``make pnr`` needs them, because the 1/16
+configurations still map the connection state and other large arrays to
+macros.
+
+Results
+-------
+
+Every figure below was measured by ``make synth``. The cell count is taken
+after synthesis and before the buffering for timing. Slack is the worst setup
+slack of the clock group at the ``WC`` corner, and hold slack is the worst at
+either corner. Logic levels count the cells on the worst path other than
+buffers. The target is zero or more slack at 1,876 ps.
+
+.. list-table:: Full-size synthesis
+   :header-rows: 1
+   :widths: 13 7 8 16 8 7 27 7
+
+   * - unit
+     - build
+     - cells
+     - macros
+     - setup slack (ps)
+     - hold slack (ps)
+     - worst path
+     - levels
+   * - ``flt_rx_parse``
+     - both
+     - 97,162
+     - none
+     - -277
+     - 33
+     - ``in_beat_i.bytes`` to ``l4_hdr_q``
+     - 27
+   * - ``flt_bufmgr``
+     - 100G
+     - 93,714
+     - 120 fakeram, 96 fakeregfile
+     - -3
+     - 34
+     - ``desc_req_valid_i`` to ``desc_req_ready_o``
+     - 13
+   * - ``flt_bufmgr``
+     - 4 x 25G
+     - 98,769
+     - 120 fakeram, 96 fakeregfile
+     - -27
+     - 36
+     - ``desc_req_valid_i`` to ``desc_req_ready_o``
+     - 11
+   * - ``flt_lookup``
+     - both
+     - 68,028
+     - 36 fakeram
+     - 481
+     - 30
+     - ``enable_i`` to ``cmd_ready_o``
+     - 1
+   * - ``flt_conn``
+     - both
+     - 61,296
+     - 288 fakeregfile
+     - 292
+     - 30
+     - ``other_valid_i`` to ``commit_ready_o``
+     - 4
+   * - ``flt_ackgen``
+     - both
+     - 89,757
+     - 256 fakeregfile
+     - 394
+     - 23
+     - ``tpl_rd_valid_i`` to the request queue
+     - 16
+   * - ``flt_egress``
+     - 100G
+     - 23,808
+     - none
+     - 116
+     - 36
+     - FCS ``state`` to ``out_crc_o``
+     - 29
+   * - ``flt_egress``
+     - 4 x 25G
+     - 51,450
+     - 80 fakeregfile
+     - 70
+     - 21
+     - FCS ``state`` to ``out_crc_o``
+     - 29
+   * - ``flt_axi``
+     - both
+     - 23,629
+     - none
+     - 382
+     - 37
+     - ``rd_req_valid_i`` to ``rd_req_ready_o``
+     - 5
+   * - ``flt_ctrl_regs``
+     - 100G
+     - 10,021
+     - none
+     - 98
+     - 36
+     - ``paddr_i`` to ``prdata_o``
+     - 4
+   * - ``flt_ctrl_regs``
+     - 4 x 25G
+     - 9,945
+     - none
+     - 78
+     - 37
+     - ``paddr_i`` to ``prdata_o``
+     - 7
+   * - ``flt_place``
+     - 100G
+     - 459,495
+     - 800 fakeregfile
+     - -618
+     - 22
+     - context RAM bank select to the context RAM write data, in
+       ``flt_place_confirm``
+     - 17
+   * - ``flt_ctrl_cmd``
+     - both
+     - 10,288
+     - none
+     - 212
+     - 35
+     - ``cc_ring_i`` to ``wr_beat_o``
+     - 6
+
+Failing paths
+-------------
+
+``flt_rx_parse`` fails only on paths from its inputs. Its worst
+register-to-register path (FCS stage 2) meets with 61 ps. The byte count of an
+incoming beat masks every data byte, and the masked bytes feed the extension
+header walk and the transport header rotation in the same cycle. From the byte
+count to ``l4_hdr_q`` that is 1,570 ps of logic, from ``first`` 1,440 ps, and
+from the data bits 1,300 ps. 145 endpoints fail, all in ``l4_hdr_q``, the
+checksum accumulators, the walk registers and the snapshot flags. We left the
+RTL as it is, because the path is the one-beat header walk itself and no
+local change removes 277 ps. The fix is either a register on the beat in front
+of the walk, which adds a cycle to every parser output, or a walk that takes
+unmasked bytes and applies the byte count to its per-slot results only.
+
+``flt_bufmgr`` fails on the combinational path from ``desc_req_valid_i`` to
+``desc_req_ready_o`` in ``flt_bufmgr_desc``. The ready waits for the source
+select, the mux of the selected buffer number and its compare with the three
+write stages in flight. Computing the hazard of the port request from
+``req_i.num`` in parallel with the other sources takes the mux off the path. A
+skid buffer on the descriptor port removes the path at the cost of one cycle.
+
+``flt_place`` failed in the bank select of its context RAM, where a chain of
+40 buffers fanned one select bit out to the 32-way read mux (1.5 ns). The
+wrappers now keep the select one-hot, which leaves about 17 levels of logic
+between the read data and the write-back of the same RAM. The unit has not
+been run again since that change.
+
+Not run
+-------
+
+The rows of ``flt_rx_parse``, ``flt_bufmgr``, ``flt_lookup``, ``flt_axi``,
+``flt_ctrl_regs`` and ``flt_place`` were measured before the one-hot read
+select went into the wrappers. The 4 x 25G run of ``flt_place`` was stopped
+unfinished. Synthesis of that unit takes over 40 minutes here, most of it in
+ABC. The placement unit was still being written during these runs, so its
+figures describe a work in progress.

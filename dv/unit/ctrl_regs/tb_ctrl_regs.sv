@@ -313,8 +313,12 @@ module tb_ctrl_regs;
   // The model keeps the state of the cycle that is ending, so every read is
   // compared against the state before this edge (lag 0) and one cycle older
   // (lag 1). The first read that tells them apart fixes the lag for the run.
+  // Cycles since the last CONN_CTR_SEL write; the counter value is ready three cycles after it
+  int unsigned ctr_sel_age = 1000;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ctr_sel_age = 1000;
       model = reset_model();
       model_prev = model;
       model.status = {cmd_idle, cfg_error, init_done};
@@ -400,6 +404,10 @@ module tb_ctrl_regs;
       // Completed transfer
       next = model;
       done = psel && penable && pready === 1'b1;
+      if (ctr_sel_age < 1000) ctr_sel_age++;
+      if (done && !pwrite && {paddr[15:2], 2'b00} == AddrConnCtrData && ctr_sel_age < 3)
+        fail($sformatf("CONN_CTR_DATA read %0d cycles after a CONN_CTR_SEL write", ctr_sel_age));
+      if (done && pwrite && {paddr[15:2], 2'b00} == AddrConnCtrSel) ctr_sel_age = 0;
       if (done) begin
         kind = decode(paddr);
         allowed = !pwrite || (pstrb == 4'hF && kind inside {ACC_RW, ACC_RW_FROZEN, ACC_W1C})
@@ -698,6 +706,13 @@ module tb_ctrl_regs;
       apb_write(AddrConnCtrSel, $urandom);
       ctr_data = $urandom;
       idle(2);
+      apb_read(AddrConnCtrData, data);
+    end
+
+    // A data read straight after the select write must wait for the counter
+    for (int trial = 0; trial < 10; trial++) begin
+      apb_write(AddrConnCtrSel, $urandom);
+      ctr_data = $urandom;
       apb_read(AddrConnCtrData, data);
     end
   endtask

@@ -9,7 +9,9 @@ mkdir -p "$root/build"
 results=$root/build/test_results.txt
 
 [ $# -gt 0 ] || { echo "no testbench found"; echo "0 passed, 1 failed"; exit 1; }
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} "$root/scripts/unit_test.sh" {} > "$results" 2>&1
+# Benches with the most runs start first, so the longest one does not start last
+for dir in "$@"; do echo "$(grep -cv '^\s*\(#\|$\)' "$dir/runs.txt" 2>/dev/null || echo 0) $dir"; done \
+  | sort -rn | cut -d' ' -f2- | xargs -P "$jobs" -I{} "$root/scripts/unit_test.sh" {} > "$results" 2>&1
 sort "$results"
 
 passed=0; failed=0; expected=0

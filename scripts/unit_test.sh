@@ -21,7 +21,8 @@ build_variant() {
     return 1
   }
   obj=$out/$variant
-  rm -f "$obj/sim"
+  # A stale object folder would let Verilator skip the build of a deleted binary
+  rm -rf "$obj"
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -O2 --build-jobs 2 \
@@ -33,30 +34,50 @@ build_variant() {
   fi
 }
 
-while read -r variant run plusargs; do
-  case "$variant" in ""|\#*) continue ;; esac
-  if [[ "$built" != *" $variant "* ]]; then
-    built="$built$variant "
-    build_variant "$variant" || { status=1; [ "${STOP_ON_FAIL:-0}" = 1 ] && exit 1; continue; }
-  fi
+run_one() {
+  local variant=$1 run=$2 plusargs=$3 log rc
   log=$out/$variant.$run.log
   if [ ! -x "$out/$variant/sim" ]; then
     echo "FAIL $name/$run: no build"
-    status=1
-    continue
+    return 1
   fi
   # shellcheck disable=SC2086
   (cd "$root" && timeout 600 "$out/$variant/sim" +verilator+rand+reset+2 $plusargs) >"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -qE "TEST FAILED|%Error|Assertion failed" "$log"; then
     echo "PASS $name/$run"
-    continue
+    return 0
   elif [ $rc -eq 124 ]; then
     echo "FAIL $name/$run (wall-clock timeout, see build/test/$name/$variant.$run.log)"
   else
     echo "FAIL $name/$run (exit $rc, see build/test/$name/$variant.$run.log)"
   fi
-  status=1
-  [ "${STOP_ON_FAIL:-0}" = 1 ] && exit 1
+  return 1
+}
+
+# Runs of one bench go RUN_JOBS at a time once their build is there; a mutant run keeps them in order
+jobs=${RUN_JOBS:-3}
+[ "${STOP_ON_FAIL:-0}" = 1 ] && jobs=1
+running=0
+while read -r variant run plusargs; do
+  case "$variant" in ""|\#*) continue ;; esac
+  if [[ "$built" != *" $variant "* ]]; then
+    built="$built$variant "
+    build_variant "$variant" || { status=1; [ "${STOP_ON_FAIL:-0}" = 1 ] && exit 1; continue; }
+  fi
+  if [ "$jobs" -le 1 ]; then
+    run_one "$variant" "$run" "$plusargs" || { status=1; [ "${STOP_ON_FAIL:-0}" = 1 ] && exit 1; }
+    continue
+  fi
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n || status=1
+    running=$((running - 1))
+  fi
+  run_one "$variant" "$run" "$plusargs" &
+  running=$((running + 1))
 done < "$dir/runs.txt"
+while [ "$running" -gt 0 ]; do
+  wait -n || status=1
+  running=$((running - 1))
+done
 exit $status

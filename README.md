@@ -110,8 +110,10 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | receive message model | 3,184,521 states, no error or deadlock | passes | `make model` |
 | connection pipeline model | 4,382,720 states, no error | passes | `make model` |
 
-Not measured yet: 100 Gb/s TSO transmit at the top level (transmit is not wired), and the c = 1 buffer shares
-at the top level (admission is not wired).
+Not measured yet: 4 x 25 Gb/s receive into host rings (the runs fail, see the known issues), 100 Gb/s TSO
+transmit at the top level (transmit is not wired), and the c = 1 buffer shares at the top level (admission
+is not wired). In the 4 x 25G build the last beat to completion write measured worst 63 cycles, mean 40.6
+(`make test-toe`, `b4x25_rx_latency`).
 
 ## Known issues
 
@@ -135,7 +137,20 @@ Features not built or not wired yet:
   build did not finish. Proposed fixes are in doc/synth.rst.
 
 Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI):
-- KNOWN_FAILURES_PLACEHOLDER
+- `place/linerate_two_delayed`: two-beat frames every two cycles with delayed ACKs overload the placement
+  confirm stage, so 465 of 4,000 frames are placed after their commit instead of speculated. This is above
+  64-byte line rate, where the stage has room.
+- `toe/b100_rx_many`, `toe/b100_rx_abort`, `toe/b100_rx_dr3`: the testbench's own peer never resends after a
+  legitimate drop. With the host memory taking writes on 70% of cycles, below line rate, the placement queue
+  fills, one segment is rolled back as doc/place.rst states, and that stream stalls. `toe/b4x25_rx_many`
+  stalls the same way (traced in the 100G build only). The peer needs a resend on timeout.
+- `toe/b100_rx_wire`, `toe/b4x25_rx_wire`: ACKs below the newest request carry that request's window (see
+  below), and the reference model counts frames with a bad FCS or a truncation against the connection
+  differently from the per-connection counter rule of doc/interface.rst. tshark passes every checksum of
+  the egress capture in both runs.
+- `toe/b4x25_rx_rate1` stalls until the cycle watchdog, so the 4 x 25 Gb/s receive target is not measured;
+  the cause is not traced. `toe/b4x25_rx_rate4096` is listed with it because its run had not finished when
+  the list was written.
 
 Behaviour that users should know:
 - ACKs released by the gate below the newest requested ACK number carry the window computed for that newest

@@ -10,7 +10,7 @@ results=$root/build/test_results.txt
 
 [ $# -gt 0 ] || { echo "no testbench found"; echo "0 passed, 1 failed"; exit 1; }
 # Benches with the most runs start first, so the longest one does not start last
-for dir in "$@"; do echo "$(grep -cv '^\s*\(#\|$\)' "$dir/runs.txt" 2>/dev/null || echo 0) $dir"; done \
+for dir in "$@"; do echo "$(grep -cv '^\s*\(#\|$\)' "$dir/runs.txt" 2>/dev/null || true) $dir"; done \
   | sort -rn | cut -d' ' -f2- | xargs -P "$jobs" -I{} "$root/scripts/unit_test.sh" {} > "$results" 2>&1
 sort "$results"
 

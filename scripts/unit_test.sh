@@ -73,7 +73,7 @@ while read -r variant run plusargs; do
     wait -n || status=1
     running=$((running - 1))
   fi
-  run_one "$variant" "$run" "$plusargs" &
+  run_one "$variant" "$run" "$plusargs" </dev/null &
   running=$((running + 1))
 done < "$dir/runs.txt"
 while [ "$running" -gt 0 ]; do

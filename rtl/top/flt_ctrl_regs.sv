@@ -180,7 +180,7 @@ module flt_ctrl_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctr_settle_q <= '0;
-    end else if (psel_i && penable_i && pready_o && pwrite_i && word_addr == AddrConnCtrSel) begin
+    end else if (write_access && full_strobe && word_addr == AddrConnCtrSel) begin
       ctr_settle_q <= 2'd2;
     end else if (ctr_settle_q != '0) begin
       ctr_settle_q <= ctr_settle_q - 2'd1;

@@ -139,4 +139,12 @@ package flt_tso_pkg;
     logic [AxiAddrBits-1:0] addr;
   } pass_entry_t;
 
+  // Segment that started towards egress, reported to the connection pipeline
+  typedef struct packed {
+    flt_pkg::conn_ref_t conn;
+    flt_pkg::seq_t      seq;         // first sequence number
+    flt_pkg::seq_t      seq_end;     // sequence after its last byte, SYN and FIN counted
+    logic               retransmit;  // from the retransmission path
+  } tso_sent_t;
+
 endpackage

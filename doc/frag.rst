@@ -636,7 +636,9 @@ of the top level needs these points.
   one entry per fragment in offset order, class 2, IP status good, L4 status from the checksum over the whole
   datagram, and length up to the end of each fragment's IP datagram. Each
   entry that finds the ring full is dropped and counted in ``PASS_DROP``.
-  Other frames can be written between the entries of one datagram.
+  Other frames can be written between the entries of one datagram. A
+  datagram passed through as fragments counts neither ``LOOKUP_MISS`` nor
+  ``RX_BAD_L4_CSUM``.
 - A duplicate fragment is freed and counts nothing.
 - ``FRAG_DROP`` counts once for a dropped datagram (overlap, ninth hole,
   length conflict), once for a malformed fragment (no payload, an end above

@@ -275,17 +275,17 @@ All registers are 32 bits. Reserved bits read as zero and must be written as zer
      - ``POOL_COUNT0``
      - RW
      - 1024
-     - 256-byte buffers, before enable
+     - [12:0] 256-byte buffers, before enable
    * - 0x014
      - ``POOL_COUNT1``
      - RW
      - 160
-     - 2-KiB buffers, before enable
+     - [12:0] 2-KiB buffers, before enable
    * - 0x018
      - ``POOL_COUNT2``
      - RW
      - 49
-     - 9-KiB buffers, before enable
+     - [12:0] 9-KiB buffers, before enable
    * - 0x01C
      - ``ADMIT``
      - RW
@@ -590,7 +590,8 @@ registers restart when a sweep ends. The rows and buffers they count are also co
    * - 0x14C
      - ``FRAG_TIMEOUT``: datagrams freed by the reassembly timeout
    * - 0x150
-     - ``OOO_DROP``: segments that needed a fifth island or were refused admission
+     - ``OOO_DROP``: segments above rcv_nxt that needed a fifth island, were refused admission, came from the
+       pool reserve, or reach past the window's right edge
    * - 0x154
      - ``STEALS``
    * - 0x158
@@ -603,7 +604,7 @@ registers restart when a sweep ends. The rows and buffers they count are also co
      - ``TX_RETRANSMITS``: segments sent by the retransmission path, zero-window probes included, and
        retransmission timeouts that moved transmission back to snd_una
    * - 0x168
-     - ``INSTALL_FAIL``: installs refused by the lookup table
+     - ``INSTALL_FAIL``: installs refused with TABLE_FULL
    * - 0x16C
      - ``CHALLENGE_SENT``: challenge ACKs sent for a RST inside the window, a SYN, or an ACK outside the
        range of RFC 5961 section 5.2
@@ -614,10 +615,11 @@ Per-connection counters, by ``CONN_CTR_SEL`` index: 0 segments received, 1 paylo
 2 segments dropped, 3 segments sent, 4 retransmissions, 5 duplicate ACKs received, 6 placement errors,
 7 out-of-order segments held. They are cleared by install. Counter 0 counts every segment of the installed connection that reaches the
 engine, except those dropped for a stale generation or a quarantine. Counter 1 adds the payload bytes of every
-in-order segment accepted. Counter 2 counts segments that changed nothing: failed checks, no buffer, PAWS, no
+in-order segment accepted. Counter 2 counts only these segments: failed checks, no buffer, PAWS, no
 exception credit, a connection stopped or paused, data wholly below rcv_nxt, and data above rcv_nxt that the
 out-of-order store absorbed as a duplicate or refused. Counter 7 counts segments above rcv_nxt whose buffer
-joined an island. Pure ACKs and exceptions are never counted as dropped. A frame that fails the MAC, FCS, length or checksum checks is counted in counters 0
+joined an island. Pure ACKs and exceptions are never counted as dropped. Unacceptable and challenged segments
+and RSTs outside the window are not counted. A frame that fails the MAC, FCS, length or checksum checks is counted in counters 0
 and 2 when its headers matched the connection.
 Counter 6 counts placement errors. Counter 3 counts the connection's data segments sent, retransmitted ones
 included, and counter 4 its segments sent by the retransmission path and its retransmission timeouts that
@@ -721,7 +723,7 @@ Connection block
    * - 92 to 95, 96 to 99
      - TS.Recent, local timestamp offset
    * - 100 to 103, 104 to 107
-     - cwnd, ssthresh in bytes
+     - cwnd, ssthresh in bytes, saturated to 2^24 - 1 by INSTALL
    * - 112 to 119, 120
      - receive ring base (aligned to its size), log2 receive ring bytes (12 to 30)
    * - 128 to 135, 136
@@ -731,7 +733,8 @@ Connection block
    * - 144 to 147
      - receive credit: sequence number up to which the host has consumed the receive ring
    * - 160 to 167, 168 to 175
-     - digest range 0 start and end sequence, digest range 1 start and end sequence
+     - digest range 0 start and end sequence, digest range 1 start and end sequence. The two ranges must not
+       overlap.
    * - 176
      - digest flags: [0] range 0 valid, [1] range 1 valid
    * - 192 to 195
@@ -802,8 +805,8 @@ below it.
      - generation
    * - 3
      - flags: [0] ERROR (placement paused by an AXI error), [1] DIGEST0 done, [2] DIGEST1 done,
-       [3] DIGEST_LATE (a range started below data already placed), [4] TX_ERROR (send-ring read
-       failed)
+       [3] DIGEST_LATE (a range started below data already placed, applying to every digest the completion
+       reports), [4] TX_ERROR (send-ring read failed)
    * - 4 to 7
      - confirmed receive sequence
    * - 8 to 11
@@ -850,7 +853,9 @@ The number of posted, unfilled entries is the exception credit.
    * - 127
      - [7] phase (in the state's unused top bit)
 
-An entry whose buffer address is not a multiple of 32 stops the ring as an AXI error does. The engine writes
+An entry whose buffer address is not a multiple of 32 stops the ring as an AXI error does. Such an entry, like an
+entry whose read fails, stops the ring when it is read, which can be up to four entries ahead of the records, so
+entries read before it are not filled. The engine writes
 the frame's bytes up to the buffer length, and the frame length field gives the whole frame. Bytes 0 to 15
 are never written, and the other reserved bytes are written as zero. A record is written only after every
 write of its frame returned OKAY. The exception credit counts posted entries that the engine has read and
@@ -958,14 +963,17 @@ beyond every island. A segment above the next expected byte is also discarded wh
 holds its share of the segment's pool (``ADMIT``), or when its frame took a buffer while the pool was down
 to its reserve. Each such segment counts once in ``OOO_DROP``. A frame from the reserve that would go to the
 exception ring is dropped and counted in ``EXC_DROP``, and only a segment that fills the connection's lowest
-hole keeps a reserve buffer. SACK blocks advertise only data the engine holds when placement releases the
+hole keeps a reserve buffer. A TCP segment reassembled from fragments is taken only when it starts at the
+next expected byte, ends inside the window and the connection holds no island. Any other is dropped
+(counter 2), and the peer sends it again. SACK blocks advertise only data the engine holds when placement releases the
 ACK, the block with the latest segment first. An ACK already released is not recalled when a later rollback
 gives up its bytes. The engine acknowledges every second full-sized segment, and at once a
 segment with PSH, a segment above the next expected byte, a segment that fills all or part of a hole, and a
 segment whose bytes all lie below the next expected byte (whose buffer is then freed). A host credit that
 moves the window's right edge by at least the lesser of the MSS and half the ring, or that brings the room
 above the next expected byte from below that amount to at least it, is acknowledged at once with the new
-window. No ACK, pure or piggybacked, covers a byte that is not yet
+window. An ACK due at once leaves within 32 cycles after the write response that confirms its ACK number,
+unloaded. No ACK, pure or piggybacked, covers a byte that is not yet
 confirmed in host memory. Every ACK advertises (credit + ring size - ACK number) >> receive window scale,
 saturated to 16 bits, for the ACK number it carries. The credit in that rule is never older than the one
 used by an earlier ACK of the connection, so a credit never moves the advertised right edge left by more than
@@ -1061,7 +1069,9 @@ Errors and containment
      - that queue stops, ``ERR_CAUSE`` names it, ``irq_o`` rises if ERROR is unmasked; recovery is by reset.
        A stopped exception ring gives no credits (``EXC_DROP``), a stopped pass-through ring drops frames
        (``PASS_DROP``), and a stopped completion ring discards completions. The queue's count stays at the
-       last record written with OKAY.
+       last record written with OKAY. Exceptions decided on credits given before the stop, at most four, are
+       dropped without a count. Completion writes issued before the stop takes effect, up to four cycles
+       after the error response, may still land; ``RC_PROD`` does not count them.
    * - pool empty
      - frame
      - the reserve and stealing keep in-order data flowing; other segments are dropped and counted
@@ -1125,5 +1135,6 @@ Where requests meet
      - The segment is not placed, rcv_nxt returns to its first byte and the peer's retransmission is
        placed. Earlier segments are unaffected.
    * - a delayed ACK request
-     - It leaves no later than 8 times the connection count cycles, plus 66 cycles for every other due ACK,
-       after the confirmed sequence reaches it, and never acknowledges past the confirmed sequence.
+     - It leaves when its ``DACK_TICKS`` timer expires or, if sooner, when placement's sweep reaches it, and
+       no later than 8 times the connection count cycles, plus 66 cycles for every other due ACK, after the
+       confirmed sequence reaches it. It never acknowledges past the confirmed sequence.

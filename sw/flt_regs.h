@@ -297,7 +297,7 @@ struct flt_pass_rx_entry {
 
 struct flt_pass_tx_entry {
   uint64_t frame_addr;
-  uint16_t frame_length;     /* 14 to 9,014, without FCS */
+  uint16_t frame_length;     /* 14 to 9,212, without FCS */
   uint8_t  mac_port;
   uint8_t  flags;            /* FLT_PASS_TX_CSUM */
   uint8_t  reserved[4];

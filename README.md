@@ -274,7 +274,7 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
 - Placement rolls back an in-order segment for lack of job room behind an island drain of more than about
   32 KB on one connection (doc/place.rst, Job room behind an island drain), and with host memory 70 % ready
   also on a clean stream (`b100_rx_wire`), which the interface allows but which leaves the peer to its
-  timeout. At most two rollbacks may be open at once (an assertion). Under full load on four ports about
+  timeout. At most three rollbacks may be open at once (an assertion). Under full load on four ports about
   7 % of segments complete more than 64 cycles after their last beat, because the mover writes every
   port's bursts in one issue order (`make test-place`, `split`, worst 112 cycles); the requirements bound
   the latency unloaded. Only one chain job can be parked at a time, and an in-order job of a whole frame
@@ -340,8 +340,7 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   few buffers. A provisional RST or FIN is dropped.
 - Slow path: SND.WL1 is kept as its low 16 bits, so the window test is exact only within 32 KiB of the
   segment that last set it. A segment above rcv_nxt that crosses the window's right edge is refused as an
-  island rather than trimmed. The per-connection DROPPED counter does not count unacceptable, challenged
-  and out-of-window RST segments. The pipeline's check stage gained a shift, a select and a three-operand
+  island rather than trimmed. The pipeline's check stage gained a shift, a select and a three-operand
   add that have not been timed.
 - A many-frame queue of one connection can still fill the placement issuer's shared 16-place queue.
 - With 533-cycle write responses, 100-byte segments at 100 Gb/s lose 720 of 1,325 segments to job-room

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point figures of each RTL unit from the coverage data of one testbench's runs."""
 import re
 import sys
 from collections import defaultdict
@@ -9,6 +8,7 @@ LIMIT = 90.0
 EXCLUSIONS = 'dv/coverage_exclusions.txt'
 KNOWN = 'dv/known_failures.txt'
 DECISIONS = {'if', 'else', 'elsif', 'case'}
+DATA_HEADER = '# SystemC::Coverage-3'
 
 
 def known_issues():
@@ -16,6 +16,17 @@ def known_issues():
     if not path.exists():
         return set()
     return {line.split('#')[0].strip() for line in path.read_text().splitlines()} - {''}
+
+
+def waived_units(known, units):
+    # Only the cover points of a unit can be listed, as coverage/<unit>:points
+    waived = set()
+    for key in sorted(key for key in known if key.startswith('coverage/')):
+        unit, _, figure = key[len('coverage/'):].partition(':')
+        if unit not in units or figure != 'points':
+            sys.exit(f'{KNOWN}: {key} is not coverage/<unit>:points for a unit of rtl/')
+        waived.add(unit)
+    return waived
 
 
 def runs(bench):
@@ -54,10 +65,13 @@ def points(paths):
     hits = defaultdict(int)
     for path in paths:
         with open(path, encoding='latin-1') as data:
-            for line in data:
-                match = re.match(r"C '(.*)' (\d+)$", line.strip())
-                if not match:
+            for number, line in enumerate(data, 1):
+                line = line.rstrip('\n')
+                if number == 1 and line == DATA_HEADER:
                     continue
+                match = re.match(r"C '(.*)' (\d+)$", line)
+                if not match:
+                    sys.exit(f'{path}:{number}: line not parsed')
                 fields = dict(re.findall('\x01([^\x02]*)\x02([^\x01]*)', match.group(1)))
                 if not fields.get('f', '').startswith('rtl/'):
                     continue
@@ -78,6 +92,8 @@ def main():
     bench, out = sys.argv[1], Path(sys.argv[2])
     name = Path(bench).name
     known = known_issues()
+    units = {file.parent.name for file in Path('rtl').glob('*/*.sv')}
+    waived = waived_units(known, units)
     failed = False
 
     # Every run gives its data unless it is listed as failing, which may stop it before it writes any
@@ -87,7 +103,9 @@ def main():
         path = out / f'{variant}.{run}.dat'
         if path.exists():
             paths.append(path)
-        elif f'{name}/{run}' not in known:
+        elif f'{name}/{run}' in known:
+            print(f'coverage: no data from {run}, listed as failing')
+        else:
             missing.append(run)
     if missing:
         print(f'coverage: no data from {len(missing)} runs: {" ".join(missing)}')
@@ -119,21 +137,24 @@ def main():
             branches[unit][1] += count > 0
 
     print(f"{'unit':10} {'lines':>21} {'branches':>21} {'cover points':>13}")
+    for unit in sorted(units - set(lines)):
+        print(f'{unit:10} no points in the data')
+        failed = True
     for unit in sorted(lines):
-        line_total = len(lines[unit])
-        line_hit = sum(lines[unit].values())
+        line_hit, line_total = sum(lines[unit].values()), len(lines[unit])
         branch_total, branch_hit = branches[unit]
         cover_total, cover_hit = covers[unit]
-        line_share = share(line_hit, line_total)
-        branch_share = share(branch_hit, branch_total)
-        low = line_share < LIMIT or branch_share < LIMIT or cover_hit < cover_total
-        note = ''
-        if low:
-            listed = f'coverage/{unit}' in known
-            failed |= not listed
-            note = '  under target, listed' if listed else '  under target'
-        print(f'{unit:10} {line_hit:7}/{line_total:<6} {line_share:5.1f}% {branch_hit:7}/{branch_total:<6} '
-              f'{branch_share:5.1f}% {cover_hit:6}/{cover_total:<6}{note}')
+        notes = [f'{kind} under {LIMIT:.0f}%' for kind, hit, total in
+                 (('lines', line_hit, line_total), ('branches', branch_hit, branch_total))
+                 if share(hit, total) < LIMIT]
+        if cover_hit < cover_total:
+            notes.append('cover points missed, listed' if unit in waived else 'cover points missed')
+        elif unit in waived:
+            notes.append(f'coverage/{unit}:points listed, but every cover point hit')
+        failed |= any(not note.endswith('listed') for note in notes)
+        print(f'{unit:10} {line_hit:7}/{line_total:<6} {share(line_hit, line_total):5.1f}% '
+              f'{branch_hit:7}/{branch_total:<6} {share(branch_hit, branch_total):5.1f}% '
+              f'{cover_hit:6}/{cover_total:<6}{"  " + ", ".join(notes) if notes else ""}')
     for point in sorted(missed_covers):
         print(f'cover point never hit: {point}')
     line_total = sum(len(unit) for unit in lines.values())
@@ -144,6 +165,10 @@ def main():
     cover_hit = sum(hit for _, hit in covers.values())
     print(f'coverage of rtl/ over {len(paths)} runs of {name}: lines {share(line_hit, line_total):.1f}%, '
           f'branches {share(branch_hit, branch_total):.1f}%, cover points {cover_hit} of {cover_total}')
+    for kind, hit, total in (('lines', line_hit, line_total), ('branches', branch_hit, branch_total)):
+        if share(hit, total) < LIMIT:
+            print(f'coverage: {kind} of rtl/ under {LIMIT:.0f}%')
+            failed = True
     sys.exit(1 if failed else 0)
 
 

@@ -70,23 +70,25 @@ include model/Makefile.inc
 # SYNTHESIS (outside CI)
 # Full-size units in the ASAP7 flow, three runs at a time, one thread each. Units
 # whose RTL reads the port fields of the configuration also run in the 4 x 25G
-# build. The others give the same netlist in both builds.
+# build. The others give the same netlist in both builds. The flt_toe run takes
+# the rest of the design with every other unit as a black box.
 SYNTH_UNITS ?= flt_conn flt_bufmgr flt_ackgen flt_lookup flt_rx_parse flt_egress flt_axi \
-  flt_ctrl_regs flt_ctrl_cmd flt_place flt_ooo flt_frag flt_tso flt_rtx flt_sched
-SYNTH_PORT_UNITS := flt_rx_parse flt_bufmgr flt_egress flt_ctrl_regs flt_place flt_sched
+  flt_ctrl_regs flt_ctrl_cmd flt_place flt_ooo flt_frag flt_tso flt_rtx flt_sched flt_toe
+SYNTH_PORT_UNITS := flt_rx_parse flt_bufmgr flt_egress flt_ctrl_regs flt_place flt_sched flt_toe
 SYNTH_RUNS ?= $(addsuffix -100g,$(SYNTH_UNITS)) $(addsuffix -4x25g,$(filter $(SYNTH_PORT_UNITS),$(SYNTH_UNITS)))
 SYNTH_JOBS ?= 3
+SYNTH_OUT ?= $(CURDIR)/build/synth
 SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   UNIT=$(firstword $(subst -, ,$*)) BUILD=$(lastword $(subst -, ,$*)) SIZE=full NUM_CORES=1
 
 synth:
 	-$(MAKE) -k -j$(SYNTH_JOBS) $(addprefix synth-,$(SYNTH_RUNS))
-	python3 syn/summary.py build/synth $(SYNTH_RUNS)
+	python3 syn/summary.py $(SYNTH_OUT) $(SYNTH_RUNS)
 
 $(addprefix synth-,$(SYNTH_RUNS)): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	rm -rf build/synth/$* && mkdir -p build/synth/$*
-	cd build/synth/$* && $(SYNTH_FLOW) synth >flow.log 2>&1 && \
+	rm -rf $(SYNTH_OUT)/$* && mkdir -p $(SYNTH_OUT)/$*
+	cd $(SYNTH_OUT)/$* && $(SYNTH_FLOW) synth >flow.log 2>&1 && \
 	  $(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing >>flow.log 2>&1
 
 # COVERAGE

@@ -24,9 +24,20 @@ UNIT_FILES_flt_frag      = rtl/frag/flt_frag.f
 UNIT_FILES_flt_tso       = rtl/tso/flt_tso.f
 UNIT_FILES_flt_rtx       = rtl/rtx/flt_rtx.f
 UNIT_FILES_flt_sched     = rtl/rtx/flt_rtx_pkg.sv rtl/tso/flt_tso_pkg.sv rtl/sched/flt_sched.f
+UNIT_FILES_flt_toe       = rtl/flt_toe.f
 
 ifeq ($(UNIT_FILES_$(UNIT)),)
   $(error UNIT $(UNIT) has no file list in syn/config.mk)
+endif
+
+# TOP LEVEL
+# The flt_toe run takes the glue and the modules under no unit top. The unit
+# tops are emptied there, because each has its own run. The flow's own
+# SYNTH_BLACKBOXES cannot be used, because slang refuses a black box with type
+# parameters.
+ifeq ($(UNIT),flt_toe)
+  export UNIT_BOXES = $(filter-out flt_toe,$(patsubst UNIT_FILES_%,%,$(filter UNIT_FILES_%,$(.VARIABLES))))
+  export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/unit_boxes.tcl
 endif
 
 # CONFIGURATION STRUCT

@@ -4,10 +4,12 @@ Synthesis and timing
 Flow
 ----
 
-``make synth`` takes every unit at full size through the synthesis step of the
-ASAP7 OpenROAD reference flow and times the netlist at the slow corner. It runs
-outside CI. Each unit is synthesized alone, in ``build/synth/<unit>-<build>``,
-``SYNTH_JOBS`` runs at a time (three by default) with one thread each. ``syn/config.mk`` and
+``make synth`` takes the design at full size through the synthesis step of
+the ASAP7 OpenROAD reference flow and times the netlist at the slow corner. It
+runs outside CI. ``SYNTH_UNITS`` lists 15 unit tops and ``flt_toe``, whose
+run takes everything outside those units. Each run goes in
+``$(SYNTH_OUT)/<unit>-<build>`` (``build/synth`` by default), ``SYNTH_JOBS``
+runs at a time (three by default) with one thread each. ``syn/config.mk`` and
 ``syn/constraints.sdc`` are the only flow inputs, and ``make pnr`` is to use
 the same two files.
 
@@ -22,9 +24,41 @@ The config selects the run by three variables:
   configurations that ``make pnr`` uses.
 
 Units whose RTL reads the port fields of the configuration (``flt_rx_parse``,
-``flt_bufmgr``, ``flt_egress``, ``flt_ctrl_regs``, ``flt_place`` and
-``flt_sched``) run in both builds. The others give the same netlist in both
-builds and run once, in the 100G build.
+``flt_bufmgr``, ``flt_egress``, ``flt_ctrl_regs``, ``flt_place``,
+``flt_sched`` and ``flt_toe``) run in both builds. The others give the same
+netlist in both builds and run once, in the 100G build.
+
+Top-level run
+~~~~~~~~~~~~~
+
+The ``flt_toe`` run reads the whole design and empties every other unit top
+of ``syn/config.mk`` before synthesis (``syn/unit_boxes.tcl``). An emptied
+unit keeps its ports and its place in the hierarchy, so the logic that drives
+it stays in the netlist. The flow's own ``SYNTH_BLACKBOXES`` is not used,
+because slang refuses a black box with type parameters, and OpenROAD would
+need a LEF view of each box. The run takes the glue of ``flt_toe`` and these
+modules, which are under no unit top:
+
+- ``flt_rx_port`` with ``flt_rx_port_lane``, and ``flt_rx_merge``
+- ``flt_rx_dispatch``
+- ``flt_frag_rx`` with ``flt_frag_key``, ``flt_frag_tcp`` and ``flt_frag_pass``
+- ``flt_bufmgr_read_arb`` and ``flt_bufmgr_walk_arb``
+- ``flt_toe_steal`` and ``flt_toe_desc_arb``
+- ``flt_tso_pair`` and ``flt_tso_pass``
+- ``flt_ctrl_time``, and ``flt_ctrl_ctr`` with ``flt_ctrl_ctr_bank``
+
+The cell count, area and macros of the run are those of ``flt_toe`` alone.
+Each emptied unit holds a tie cell and a buffer per output bit, which are not
+counted.
+
+An emptied unit drives its outputs from tie cells and leaves its inputs
+unloaded, so the run cannot time any path that starts or ends at a unit port.
+These are the paths from a unit output to a glue flop, a unit input or a
+top-level output, and the paths from a top-level input or a glue flop to a
+unit input. The unit runs take 30% of the period on each side of their ports
+for such paths, and the glue logic between two units is not checked against
+the remaining 40%. The run times the paths among the glue flops, the modules
+listed above and the top-level ports.
 
 Synthesis uses the slang front end with ``-noabc``, the ``WC`` corner for
 mapping, and the ``WC`` and ``BC`` corners for timing. The flow refuses any
@@ -49,9 +83,12 @@ drivers for slew, capacitance and fanout, and it changes no logic. There is no
 placement, so wire delay is not in the figures, and a path that meets here with
 little slack can still fail after layout.
 
-The worst setup path of the clock group is taken at the ``WC`` corner. Recovery
-checks from ``rst_ni`` are reported in their own group, and are met in every
-unit, but they are not final before the reset tree is built.
+``syn/summary.py`` reads four checks from each report: setup and hold in the
+path group ``clk``, and recovery and removal in the group ``asynchronous``. A
+run fails on a negative slack of any of them, on a negative worst slack of
+either delay, and on a report it cannot read in full. The worst setup path of
+the clock group is taken at the ``WC`` corner. Recovery and removal are not
+final before the reset tree is built.
 
 .. list-table:: Constraints
    :header-rows: 1
@@ -199,24 +236,81 @@ Results
 
 Every figure below was measured by ``make synth``. The cell count and the
 area (standard cells and macros, in square microns) are taken after synthesis
-and before the buffering for timing. Slack is the worst setup slack of the
-clock group at the ``WC`` corner, and hold slack is the worst at either
-corner. Logic levels count the cells on the worst path other than buffers.
-The target is zero or more slack at 1,876 ps.
+and before the buffering for timing. Setup slack is the worst of the clock
+group at the ``WC`` corner, and hold slack is the worst at either corner.
+Logic levels count the cells on the worst path other than buffers. The target
+is zero or more slack at 1,876 ps for every check.
 
-The present RTL was run with ``SYNTH_JOBS=2`` beside the integration runs, so
-each unit took 20 to 60 minutes and the run did not reach every unit before
-this note was written. The ``flt_bufmgr`` and ``flt_lookup`` rows come from a
-run of the same unit RTL an hour earlier, on the tree this work started from.
-The wrapper change since then only moves the single-port macro grid into its
-own module, which gives the same netlist.
+The present RTL has the delayed-ACK timer that is never cancelled, the
+descriptor's next link on its own ECC lane, the ACK order function
+``ack_fields_ahead`` and the segment record of the segmentation package. Rows
+run on earlier RTL name the change they were run before.
 
-.. list-table:: Full-size synthesis of the present RTL
+Top level
+~~~~~~~~~
+
+The two ``flt_toe`` runs took 19 and 23 minutes of synthesis on one thread.
+Their recovery and removal figures are the only ones that the summary has
+read. The recovery check is from ``rst_ni`` to the first stage of the reset
+synchronizer, because every other flop of the glue takes the synchronized
+reset.
+
+.. list-table:: Full-size ``flt_toe`` runs of the present RTL, unit tops emptied
    :header-rows: 1
-   :widths: 13 7 26 9 9 8 7 14 7
+   :widths: 10 22 9 9 8 7 8 8 12 7
+
+   * - build
+     - macros
+     - cells
+     - area (um2)
+     - setup slack (ps)
+     - hold slack (ps)
+     - recovery slack (ps)
+     - removal slack (ps)
+     - worst path
+     - levels
+   * - 100G
+     - 192 fakeregfile_128x64
+     - 262,952
+     - 85,440
+     - -221
+     - 21
+     - 1,303
+     - 20
+     - ``dgram_q`` to ``s1_exit`` of the option parser, in ``flt_frag_tcp``
+     - 22
+   * - 4 x 25G
+     - 252 fakeregfile_128x64
+     - 479,765
+     - 132,122
+     - -290
+     - 21
+     - 1,303
+     - 20
+     - ``dgram_q`` to ``event_q``, in ``flt_frag_tcp``
+     - 4
+
+Both builds fail setup in ``flt_frag_tcp`` (see Failing paths).
+
+Units
+~~~~~
+
+The unit runs here and under Earlier runs were summarized before the summary
+read the recovery and removal groups, so they give no figures for them. The
+runs below were made with
+``SYNTH_JOBS=2`` beside the integration runs, so each unit took 20 to 60
+minutes and the run did not reach every unit. The ``flt_bufmgr`` and
+``flt_lookup`` rows come from a run of the same unit RTL an hour before the
+others. The wrapper change between them only moves the single-port macro grid
+into its own module, which gives the same netlist.
+
+.. list-table:: Full-size unit runs since the single-port tables
+   :header-rows: 1
+   :widths: 12 7 14 22 8 8 7 7 10 5
 
    * - unit
      - build
+     - RTL
      - macros
      - cells
      - area (um2)
@@ -226,6 +320,7 @@ own module, which gives the same netlist.
      - levels
    * - ``flt_sched``
      - 100G
+     - present
      - 1 fakeram7_128x64, 6 fakeram7_2048x39
      - 16,267
      - 22,705
@@ -235,6 +330,7 @@ own module, which gives the same netlist.
      - 13
    * - ``flt_sched``
      - 4 x 25G
+     - present
      - 1 fakeram7_128x64, 6 fakeram7_2048x39, 32 fakeregfile_128x64
      - 17,588
      - 31,685
@@ -244,6 +340,7 @@ own module, which gives the same netlist.
      - 12
    * - ``flt_ackgen``
      - both
+     - before pure ACKs were ordered behind data
      - 256 fakeregfile_128x64
      - 89,949
      - 82,906
@@ -253,6 +350,7 @@ own module, which gives the same netlist.
      - 15
    * - ``flt_conn``, with ``flt_ooo`` inside
      - both
+     - before the delayed-ACK cancel was removed
      - 30 fakeram7_2048x39, 224 fakeregfile_128x64
      - 113,080
      - 179,382
@@ -262,6 +360,7 @@ own module, which gives the same netlist.
      - 14
    * - ``flt_ooo``
      - both
+     - present
      - 224 fakeregfile_128x64
      - 43,624
      - 67,820
@@ -271,6 +370,7 @@ own module, which gives the same netlist.
      - 12
    * - ``flt_bufmgr``
      - 100G
+     - before the next link had its own ECC lane
      - 128 fakeram7_2048x39, 320 fakeregfile_128x64
      - 142,740
      - 535,712
@@ -280,6 +380,7 @@ own module, which gives the same netlist.
      - 13
    * - ``flt_lookup``
      - both
+     - present
      - 36 fakeram7_2048x39
      - 63,257
      - 131,048
@@ -289,6 +390,7 @@ own module, which gives the same netlist.
      - 1
    * - total of these rows
      - 100G
+     -
      - 201 fakeram, 800 fakeregfile
      - 425,293
      - 951,753
@@ -306,71 +408,82 @@ island records as well, and the total leaves out the row of ``flt_ooo`` alone.
 Macro count of the whole design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Counting every unit at full size, from the runs above where there is one and
-from the wrappers' mapping rules otherwise, the 100G build has 2,400 macros
-against 2,963 counted the same way before this change and the buffer
-manager's earlier one. ``flt_place`` alone holds 800 of them, and the
-connection state goes from 288 register files to 30 fakeram.
+Every module of both builds is now in a run, so the count below is taken from
+``make synth`` runs alone, on the RTL that each row names. ``flt_tso`` is
+counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
+``flt_place`` is taken from its latest run. The 100G build has 2,830 macros.
 
 .. list-table:: Macros of the 100G build at full size
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 34 12 14 40
 
    * - unit
      - fakeram
      - fakeregfile
-     - source
+     - run
+   * - ``flt_toe`` glue and modules under no unit top
+     - 0
+     - 192
+     - present RTL
    * - ``flt_conn``, with ``flt_ooo``
      - 30
      - 224
-     - ``make synth``
+     - before the delayed-ACK cancel was removed
    * - ``flt_bufmgr``
      - 128
      - 320
-     - ``make synth``
+     - before the next link had its own ECC lane
    * - ``flt_rtx``
      - 0
      - 448
-     - earlier run
+     - before the single-port tables
    * - ``flt_ackgen``
      - 0
      - 256
-     - ``make synth``
-   * - ``flt_tso``
+     - before pure ACKs were ordered behind data
+   * - ``flt_tso``, two instances
      - 0
-     - 142
-     - earlier run
+     - 284
+     - before the single-port tables
    * - ``flt_lookup``
      - 36
      - 0
-     - ``make synth``
+     - present RTL
    * - ``flt_sched``
      - 7
      - 0
-     - ``make synth``
+     - present RTL
    * - ``flt_frag``
      - 0
      - 9
-     - earlier run
+     - before the single-port tables
    * - ``flt_place``
      - 0
-     - 800
-     - earlier run
+     - 896
+     - before the drain walker and ACK gate changes
    * - total
      - 201
-     - 2,199
+     - 2,629
      -
 
-The 4 x 25G build adds the 80 register files of the ``flt_egress`` port FIFOs
-and the 32 of the ``flt_sched`` connection ports.
+Of the 192 register files of the top level, 160 hold the per-connection
+counter banks (4,096 x 224 and 4,096 x 64 bits), 20 the receive port FIFO and
+12 the transmit pass-through buffer. The 4 x 25G build has 3,002 macros. Its
+top level holds 252 register files, with 80 for the four receive port FIFOs,
+and it adds the 80 of the ``flt_egress`` port FIFOs and the 32 of the
+``flt_sched`` connection ports. Its ``flt_bufmgr`` and
+``flt_place`` are counted from their 100G runs, because neither has a 4 x 25G
+run since the single-port tables.
 
 Earlier runs
 ~~~~~~~~~~~~
 
 The units below were not run again on the present RTL. Their rows are from
 the run before the single-port tables, and the ``flt_bufmgr`` row shows the
-macros before its holder-list heads moved. The other rows describe RTL that has changed little
-or not at all since.
+macros before its holder-list heads moved. A later 100G run of ``flt_place``,
+on the RTL before the drain walker and ACK gate changes, took 101 minutes and
+gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
+-689 ps. Its hold slack was not recorded.
 
 .. list-table:: Earlier full-size runs, not repeated on the present RTL
    :header-rows: 1
@@ -485,6 +598,15 @@ or not at all since.
 Failing paths
 -------------
 
+``flt_toe`` fails by 221 ps in the 100G build and by 290 ps in the 4 x 25G
+build, both in ``flt_frag_tcp``. The 100G path runs from the datagram register
+``dgram_q`` through 22 levels into the first stage of the TCP option parser
+(``u_opts.s1_exit``). The 4 x 25G path runs from ``dgram_q`` through 4 levels
+into ``event_q``. Most of each path is a chain of buffers that synthesis builds
+for one high-fanout net, where each buffer drives about ten loads and the next
+buffer (28 buffer pairs and 1.9 ns in the 4 x 25G path). It was not worked
+on, so these are its only figures.
+
 ``flt_conn`` fails by 321 ps on the path from ``grant_valid_i`` to
 ``timer_ready_o``, through the event arbiter. An input-to-output path gets
 40% of the period here, and 14 levels of logic do not fit it. The path does
@@ -504,18 +626,18 @@ present RTL.
 40 buffers fanned one select bit out to the 32-way read mux (1.5 ns). The
 wrappers now keep the select one-hot, which leaves about 17 levels of logic
 between the read data and the write-back of the same RAM. Its row is from the
-run before that change, because the later run did not finish (see below).
+run before that change. The later run fails by 689 ps from the issuer to its
+issue queue.
 
 Not run
 -------
 
 No unit has been placed or routed, so every slack above excludes wire delay.
 
-The present RTL of ``flt_rtx``, ``flt_frag``, ``flt_axi``,
-``flt_ctrl_cmd``, ``flt_ctrl_regs``, ``flt_egress``, ``flt_tso``,
-``flt_rx_parse`` and the 4 x 25G ``flt_bufmgr`` was not synthesized before
-this note was written. Their rows under Earlier runs stand until it is.
+The present RTL of every unit but ``flt_sched``, ``flt_ooo`` and
+``flt_lookup`` has not been synthesized. The rows above name the RTL that each
+was run on. The 4 x 25G build of ``flt_place`` has no run since the
+single-port tables, and its 100G build takes about 100 minutes.
 
-Neither build of ``flt_place`` has finished a run with the present RTL. The
-100G run was stopped after 65 minutes, 60 of them in the ABC mapping of
-synthesis, and ``flt_place`` is left out of the present run.
+The ``flt_toe`` runs cannot time the paths that start or end at a unit port
+(see Top-level run), so the glue logic between units is not timed.

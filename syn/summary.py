@@ -7,6 +7,7 @@ SECTION = re.compile(r"^=== (.+) ===$", re.MULTILINE)
 STAT_CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$")
 STAT_MACRO = re.compile(r"^\s+(\d+)\s+\S+\s+(fake\w+)$")
 STAT_AREA = re.compile(r"^\s+Chip area for module '\\?(\S+)': ([\d.]+)$")
+STAT_SUBMODULE = re.compile(r"^\s+(\d+)\s+-\s+\\?(\w+)\$")
 SLACK = re.compile(r"^\s+(-?[\d.]+)\s+slack \((MET|VIOLATED)\)")
 END_SLACK = re.compile(r"^\S+ \(\S+\)\s+-?[\d.]+\s+-?[\d.]+\s+(-?[\d.]+) \((MET|VIOLATED)\)$")
 WORST = re.compile(r"^worst slack (max|min) (-?[\d.]+)$", re.MULTILINE)
@@ -26,9 +27,11 @@ def read_stat(path, top):
     for name, body in zip(names, bodies):
         if name.lstrip("\\") != top:
             continue
-        cells, area, macros = None, None, {}
+        cells, area, macros, units = None, None, {}, {}
         for line in body.splitlines():
-            if m := STAT_CELLS.match(line):
+            if m := STAT_SUBMODULE.match(line):
+                units[m.group(2)] = units.get(m.group(2), 0) + int(m.group(1))
+            elif m := STAT_CELLS.match(line):
                 cells = int(m.group(1))
             elif m := STAT_MACRO.match(line):
                 macros[m.group(2)] = int(m.group(1))
@@ -36,7 +39,7 @@ def read_stat(path, top):
                 area = float(m.group(2))
         if cells is None or area is None:
             raise ValueError(f"{path}: no cell total or area of {top}")
-        return cells, area, macros
+        return cells, area, macros, units
     raise ValueError(f"{path}: no statistics of {top}")
 
 
@@ -85,7 +88,7 @@ def main():
         unit, build = run.rsplit("-", 1)
         reports = root / run / "reports" / "asap7" / f"{unit}_{build}_full" / "base"
         try:
-            cells, area, macros = read_stat(reports / "synth_stat.txt", unit)
+            cells, area, macros, units = read_stat(reports / "synth_stat.txt", unit)
             slacks, worst, path = read_timing(reports / "synth_timing.rpt")
         except (OSError, ValueError) as error:
             print(f"FAIL {run}: {error}")
@@ -100,26 +103,33 @@ def main():
             print(f"FAIL {run}: negative slack, {', '.join(negative)}")
             failed = True
         macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
-        results[(unit, build)] = (cells, area, macros)
+        results[(unit, build)] = (cells, area, macros, units)
         figures = [f"{slacks[check]:.0f}" if check in slacks else "-"
                    for check in ("setup", "hold", "recovery", "removal")]
         rows.append((unit, build, str(cells), f"{area:.0f}", macro_text, *figures,
                      path["start"], path["end"], str(path["levels"])))
 
-    # A unit run in the 100G build only gives the same netlist in the other build
+    # The flt_toe run names the emptied unit instances of its build. A unit run in
+    # the 100G build only gives the same netlist in the other build.
     for build in ("100g", "4x25g"):
-        units = sorted({unit for unit, _ in results})
-        picked = [results.get((unit, build), results.get((unit, "100g"))) for unit in units]
-        picked = [result for result in picked if result]
-        if not picked:
+        if ("flt_toe", build) not in results:
             continue
-        macro_total = {}
-        for _, _, macros in picked:
-            for name, count in macros.items():
-                macro_total[name] = macro_total.get(name, 0) + count
+        cells, area, macro_total, instances = results[("flt_toe", build)]
+        macro_total = dict(macro_total)
+        missing = []
+        for unit, count in sorted(instances.items()):
+            result = results.get((unit, build), results.get((unit, "100g")))
+            if not result:
+                missing.append(unit)
+                continue
+            cells += count * result[0]
+            area += count * result[1]
+            for name, number in result[2].items():
+                macro_total[name] = macro_total.get(name, 0) + count * number
+        if missing:
+            print(f"total {build} leaves out units without a run: {' '.join(missing)}")
         macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macro_total.items()))
-        rows.append(("total", build, str(sum(result[0] for result in picked)),
-                     f"{sum(result[1] for result in picked):.0f}", macro_text or "none",
+        rows.append(("total", build, str(cells), f"{area:.0f}", macro_text or "none",
                      "", "", "", "", "", "", ""))
 
     header = ("unit", "build", "cells", "area_um2", "macros", "setup_ps", "hold_ps", "recovery_ps",

@@ -45,7 +45,7 @@ size for layout, unit by unit.
 | `make model` | the Murphi protocol models, outside CI (needs Debian's `rumur`) |
 | `make formal` | SymbiYosys proofs of the FIFOs at small sizes |
 | `make coverage` | the top-level testbench and a per-unit line, branch and cover-point report against 90%; the bench's builds always count coverage, so in CI `make coverage-report` reads the test runs' data |
-| `make synth` | each unit at full size through the ASAP7 flow's synthesis and a slow-corner timing report, outside CI (needs `$FLOW_HOME`) |
+| `make synth` | the 15 unit tops and the rest of `flt_toe` (with those units emptied) at full size through the ASAP7 flow's synthesis and a timing report; any negative setup, hold, recovery or removal slack fails it; outside CI (needs `$FLOW_HOME`) |
 | `make test-<bench>` | one testbench of `dv/unit/`, for example `make test-toe` |
 | `make ci` | lint, elab, test, coverage, formal and mutants side by side, as `.ci/run` calls it; the closing report gives one verdict a check, and a check that left none fails |
 
@@ -141,7 +141,8 @@ write responses, reported in receive completions and acknowledged on the wire.
 - `make formal` (in CI): SymbiYosys proves order, no loss, no duplication, occupancy and output within a
   bound for the flop FIFO (depth 4) and checks the RAM FIFO (depth 128) to 20 cycles; the same properties run
   as assertions in the `fifo_proof` testbench. `make coverage` (in CI) reports line, branch and cover-point
-  figures per unit against 90% from the top-level testbench's runs.
+  figures from the top-level testbench's runs and holds every unit and the whole design to 90% of lines and
+  branches.
 
 ## Results
 
@@ -207,14 +208,17 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 
 Not measured yet: the reassembly rate at the top level (`b100_frag_rate` and `b4x25_frag_rate` fail, see
 below) and the four-port transmit rate on 4,096 connections (it passed at 127.1 Gb/s but runs 641 s, so it
-has no run line). `make synth` figures per unit are in doc/synth.rst. `flt_place` now finishes synthesis in
-101 minutes (469,022 cells, 309,440 µm², 896 register-file macros, setup slack -689 ps from the issuer's
-distance to its issue queue, `make synth-flt_place-100g`, RTL before the drain walker and ACK gate changes).
-With the connection state and the scheduler on single-port macros the 100G build counts 2,400 macros
-against 2,963 (doc/synth.rst, partly from earlier runs). `flt_conn` (with `flt_ooo`) fails setup by 321 ps
-on `grant_valid_i` to `timer_ready_o`. The present RTL of `flt_rtx`, `flt_frag`, `flt_axi`,
-`flt_ctrl_cmd`, `flt_ctrl_regs`, `flt_egress`, `flt_tso`, `flt_rx_parse` and the 4 x 25G `flt_bufmgr` has
-not been through `make synth`.
+has no run line). `make synth` figures are in doc/synth.rst. Every module of both builds is now in a run: the
+`flt_toe` run of each build takes the glue and the modules under no unit top, with the unit tops emptied,
+and cannot time paths that start or end at a unit port. On the present RTL it gives 262,952 cells, 192
+register-file macros and setup slack -221 ps in the 100G build, and 479,765 cells, 252 macros and -290 ps in
+the 4 x 25G build, with recovery slack 1,303 ps and removal 20 ps in both (`make synth-flt_toe-100g`,
+`make synth-flt_toe-4x25g`). `flt_place` finishes synthesis in 101 minutes (469,022 cells, 309,440 µm², 896
+register-file macros, setup slack -689 ps from the issuer's distance to its issue queue,
+`make synth-flt_place-100g`, RTL before the drain walker and ACK gate changes). From `make synth` runs alone,
+on the RTL that doc/synth.rst names for each unit, the 100G build has 2,830 macros and the 4 x 25G build
+3,002. `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. The present
+RTL of every unit but `flt_sched`, `flt_ooo` and `flt_lookup` has not been through `make synth`.
 
 ## Known issues
 
@@ -224,8 +228,11 @@ Features not built or not complete:
   once they get there. A per-port count of granted bytes returned by egress would fix it (doc/sched.rst).
 - `make formal` covers the FIFOs only, and the eqy proof of M06 runs in the mutant stage. `make coverage`
   instruments `rtl/` only (`dv/coverage.vlt`). `make pnr` is not part of the project yet.
-- `make synth`: `flt_place` misses 533 MHz by 689 ps in the issuer and takes 101 minutes, and `flt_conn`
-  misses it by 321 ps on `grant_valid_i` to `timer_ready_o`. Of the placement table restructure (doc/place.rst,
+- `make synth`: `flt_place` misses 533 MHz by 689 ps in the issuer and takes 101 minutes, `flt_conn`
+  misses it by 321 ps on `grant_valid_i` to `timer_ready_o`, and `flt_toe` misses it in `flt_frag_tcp` by
+  221 ps in the 100G build (`dgram_q` to the option parser) and by 290 ps in the 4 x 25G build (`dgram_q` to
+  `event_q`), mostly in a synthesized buffer chain of one high-fanout net. The `flt_toe` runs do not time the
+  glue logic between units, because the unit tops are emptied there. Of the placement table restructure (doc/place.rst,
   rows PT1 to PT5) the burst counts, record indices, releases by job index and the remove ticket are built;
   the mark and failure epochs with their revalidation scan and the slot free lists are not, so cancel, kill
   and failure marks still compare the connection with every job and entry. The ACK templates (256
@@ -268,8 +275,10 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   to 163 CPU seconds (without coverage counting); in CI the full run took 414. No run or check was
   shortened.
 - Coverage over the top-level runs (`make coverage-report` in CI): lines 98.0 %, branches 95.7 %, and 12
-  of 25 cover points hit; `frag`, `ooo` and `top` are listed in `dv/known_failures.txt` for the cover points
-  no run reaches. Constant functions that only elaboration runs are left out
+  of 25 cover points hit, from the last full run, read before each unit was held to 90 % of lines and
+  branches. That run's per-unit figures were not kept, so whether every unit reaches 90 % is known only after
+  the next full run. `frag`, `ooo` and `top` are listed in `dv/known_failures.txt` for the cover points no run
+  reaches (`coverage/<unit>:points`), which waives nothing else. Constant functions that only elaboration runs are left out
   (`dv/coverage_exclusions.txt`).
 - Placement rolls back an in-order segment for lack of job room behind an island drain of more than about
   32 KB on one connection (doc/place.rst, Job room behind an island drain), and with host memory 70 % ready

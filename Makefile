@@ -71,7 +71,7 @@ include model/Makefile.inc
 # Full-size units in the ASAP7 flow, three runs at a time, one thread each. Units
 # whose RTL reads the port fields of the configuration also run in the 4 x 25G
 # build. The others give the same netlist in both builds. The flt_toe run takes
-# the rest of the design with every other unit as a black box.
+# the rest of the design with every other unit top emptied.
 SYNTH_UNITS ?= flt_conn flt_bufmgr flt_ackgen flt_lookup flt_rx_parse flt_egress flt_axi \
   flt_ctrl_regs flt_ctrl_cmd flt_place flt_ooo flt_frag flt_tso flt_rtx flt_sched flt_toe
 SYNTH_PORT_UNITS := flt_rx_parse flt_bufmgr flt_egress flt_ctrl_regs flt_place flt_sched flt_toe

@@ -34,9 +34,7 @@ Top-level run
 The ``flt_toe`` run reads the whole design and empties every other unit top
 of ``syn/config.mk`` before synthesis (``syn/unit_boxes.tcl``). An emptied
 unit keeps its ports and its place in the hierarchy, so the logic that drives
-it stays in the netlist. The flow's own ``SYNTH_BLACKBOXES`` is not used,
-because slang refuses a black box with type parameters, and OpenROAD would
-need a LEF view of each box. The run takes the glue of ``flt_toe`` and these
+it stays in the netlist. The run takes the glue of ``flt_toe`` and these
 modules, which are under no unit top:
 
 - ``flt_rx_port`` with ``flt_rx_port_lane``, and ``flt_rx_merge``

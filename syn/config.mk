@@ -33,8 +33,8 @@ endif
 # TOP LEVEL
 # The flt_toe run takes the glue and the modules under no unit top. The unit
 # tops are emptied there, because each has its own run. The flow's own
-# SYNTH_BLACKBOXES cannot be used, because slang refuses a black box with type
-# parameters.
+# SYNTH_BLACKBOXES is not used, because slang refuses a black box with type
+# parameters and OpenROAD wants a LEF view of each box.
 ifeq ($(UNIT),flt_toe)
   export UNIT_BOXES = $(filter-out flt_toe,$(patsubst UNIT_FILES_%,%,$(filter UNIT_FILES_%,$(.VARIABLES))))
   export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/unit_boxes.tcl

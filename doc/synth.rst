@@ -248,10 +248,9 @@ Top level
 ~~~~~~~~~
 
 The two ``flt_toe`` runs took 19 and 23 minutes of synthesis on one thread.
-Their recovery and removal figures are the only ones that the summary has
-read. The recovery check is from ``rst_ni`` to the first stage of the reset
-synchronizer, because every other flop of the glue takes the synchronized
-reset.
+They are the only runs whose recovery and removal slack the summary has read.
+The worst recovery path in both runs goes from ``rst_ni`` into the reset
+synchronizer.
 
 .. list-table:: Full-size ``flt_toe`` runs of the present RTL, unit tops emptied
    :header-rows: 1

@@ -577,7 +577,8 @@ decision, including EV_READ_FAIL rollbacks and credits, changes nothing.
    * - 1
      - payload bytes received
      - pipeline
-     - ``end_seq - seq`` modulo 2^32 for EV_COMMIT with DEC_COMPLETE
+     - for EV_COMMIT with DEC_COMPLETE, ``end_seq - seq`` modulo 2^32, or
+       ``rcv_nxt - seq`` when the payload length is zero
    * - 2
      - segments dropped
      - pipeline
@@ -609,7 +610,11 @@ decision, including EV_READ_FAIL rollbacks and credits, changes nothing.
 A DEC_ACK or DEC_EXCEPTION commit is counted as received but never as
 dropped. For DEC_COMPLETE the segment end is ``seq`` plus the payload length,
 so counter 1 grows by the advance of ``rcv_nxt`` less the bytes of any island
-the segment drains.
+the segment drains. A reassembled datagram is the one DEC_COMPLETE with an
+empty payload, because its bytes travel in a chain job and its decision
+carries ``end_seq`` equal to ``seq`` (see Reassembled datagrams in the
+connection pipeline note). It is taken only while the connection holds no
+island, so its bytes are the advance of ``rcv_nxt``.
 
 The pipeline frees the buffer of a DEC_ISLAND segment that the out-of-order
 store absorbed as a duplicate or refused, and keeps it when the segment joined

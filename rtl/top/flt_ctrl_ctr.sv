@@ -69,6 +69,7 @@ module flt_ctrl_ctr
   // DECISION CLASSES
   logic dec_commit;
   logic dec_complete;
+  logic dec_datagram;
   logic dec_segment;
   logic dec_dropped;
   logic dec_place_error;
@@ -76,6 +77,9 @@ module flt_ctrl_ctr
 
   assign dec_commit = dec_i.kind == EV_COMMIT;
   assign dec_complete = dec_commit && dec_i.outcome == DEC_COMPLETE;
+  // A reassembled datagram is completed with an empty payload, because its bytes travel in a chain job.
+  // It is taken only with no island held, so rcv_nxt moved exactly past its bytes.
+  assign dec_datagram = dec_i.payload_len == '0;
   assign dec_segment = dec_commit && !(dec_i.outcome inside {DEC_STALE, DEC_QUARANTINE});
   // Data at or above rcv_nxt that the island store absorbed as held or refused comes back with its
   // buffer, and then it changed nothing.
@@ -95,8 +99,9 @@ module flt_ctrl_ctr
   count_t                    pipe_window;
 
   assign pipe_valid = dec_valid_i || send_dupack_i || send_timeout_i;
-  assign pipe_addr  = dec_valid_i ? addr_t'(dec_i.conn.id) : addr_t'(send_conn_i);
-  assign pipe_bytes = dec_valid_i && dec_complete ? dec_i.end_seq - dec_i.seq : '0;
+  assign pipe_addr = dec_valid_i ? addr_t'(dec_i.conn.id) : addr_t'(send_conn_i);
+  assign pipe_bytes = !dec_valid_i || !dec_complete ? '0 :
+      dec_datagram ? dec_i.rcv_nxt - dec_i.seq : dec_i.end_seq - dec_i.seq;
 
   always_comb begin
     pipe_one                  = '0;

@@ -124,7 +124,11 @@ module tb_ctrl_ctr;
     int unsigned conn = d.conn.id;
     if (d.kind == EV_COMMIT) begin
       if (!(d.outcome inside {DEC_STALE, DEC_QUARANTINE})) model[BankPipe][conn][CtrSegments]++;
-      if (d.outcome == DEC_COMPLETE) model[BankPipe][conn][CtrBytes] += d.end_seq - d.seq;
+      if (d.outcome == DEC_COMPLETE && d.payload_len == '0) begin
+        model[BankPipe][conn][CtrBytes] += d.rcv_nxt - d.seq;
+      end else if (d.outcome == DEC_COMPLETE) begin
+        model[BankPipe][conn][CtrBytes] += d.end_seq - d.seq;
+      end
       if (d.outcome inside {DEC_REJECT, DEC_PAWS, DEC_EXC_DROP, DEC_STOPPED, DEC_OLD})
         model[BankPipe][conn][CtrDropped]++;
       if (d.outcome == DEC_ISLAND && buffer_freed) model[BankPipe][conn][CtrDropped]++;
@@ -463,6 +467,16 @@ module tb_ctrl_ctr;
     hold(1);
     drive(1'b1, make_decision(b, EV_COMMIT, DEC_PAWS), 1'b1, b, sel);
     hold(6);
+
+    // Reassembled datagram of 2,000 bytes, its decision with an empty payload
+    d = make_decision(a, EV_COMMIT, DEC_COMPLETE);
+    d.end_seq = d.seq;
+    d.payload_len = '0;
+    d.rcv_nxt = d.seq + 32'd2000;
+    drive(1'b0, d, 1'b1, a, {4'(CtrBytes), 12'(a)});
+    hold(2);
+    drive(1'b1, d, 1'b0, a, sel);
+    hold(4);
 
     // Selection moving in every cycle, with decisions on and off the selected connection
     for (int i = 0; i < 200; i++) begin

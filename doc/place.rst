@@ -391,9 +391,16 @@ blocks may name island bytes that a refused drain has freed. Fewer blocks
 are always allowed, and the next request brings the blocks the store still
 holds.
 
-Delayed requests leave in one of two ways. Any later operation of the
+Delayed requests leave in one of three ways. Any later operation of the
 connection releases a pending ACK that was already due when the operation
-started. A connection with no further traffic is found by the sweep: a copy
+started. The delayed-ACK timer's firing, passed on by ``flt_conn``
+(``dack_fire_valid_i``), marks the connection in a bitmap of the gate until
+an ACK of it is released. A marked connection gets a sweep operation at the
+firing and again at every gate write that finds written at its threshold,
+through a four-place queue that goes ahead of the scan, so the ACK leaves at
+the later of the firing and its confirmation. A firing that finds the queue
+full is left to the scan. Without a firing, a connection with no further traffic is
+found by the sweep: a copy
 of every gate (pending, threshold, written) is scanned, one connection every
 ``ScanPace`` (4) cycles, and a due gate gets a sweep operation that releases it.
 The sweep operation yields to responses for at most ``SweepWait`` (64)

@@ -42,6 +42,8 @@ module flt_place
     input conn_buf_t buf_i,
     input logic ack_valid_i,
     input ack_t ack_i,
+    input logic dack_fire_valid_i = 1'b0,  // delayed-ACK timer fired
+    input conn_id_t dack_fire_i = '0,
     input logic drain_valid_i,  // island drain, only with its decision
     // verilator lint_off UNUSEDSIGNAL
     input place_job_t drain_i,  // the chain's links give the lengths
@@ -484,6 +486,8 @@ module flt_place
       .lookup_o        (ack_lookup_o),
       .sent_valid_i    (ack_sent_valid_i),
       .sent_i          (ack_sent_i),
+      .dack_fire_valid_i(dack_fire_valid_i),
+      .dack_fire_i     (dack_fire_i),
       .ctx_done_o      (ctx_confirm_done),
       .ctx_confirmed_o (ctx_confirmed),
       .point_addr_i    (point_addr),

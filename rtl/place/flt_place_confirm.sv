@@ -58,6 +58,8 @@ module flt_place_confirm
     output answer_t                      lookup_o,
     input  logic                         sent_valid_i,
     input  sent_t                        sent_i,
+    input  logic                         dack_fire_valid_i,
+    input  conn_id_t                     dack_fire_i,
     // context command results
     output logic                         ctx_done_o,
     output seq_t                         ctx_confirmed_o,
@@ -388,6 +390,8 @@ module flt_place_confirm
       .view_wr_i      (ctx_wr || init_busy),
       .view_addr_i    (wr_addr),
       .view_i         (gate_view_wr),
+      .fire_valid_i   (dack_fire_valid_i),
+      .fire_conn_i    (dack_fire_i),
       .sweep_due_o    (sweep_due),
       .sweep_starved_o(sweep_starved),
       .sweep_conn_o   (sweep_conn),

@@ -23,6 +23,9 @@ module flt_place_gate
     input  logic                      view_wr_i,
     input  logic       [AddrBits-1:0] view_addr_i,
     input  gate_view_t                view_i,
+    // delayed-ACK timer firings
+    input  logic                      fire_valid_i,
+    input  conn_id_t                  fire_conn_i,
     output logic                      sweep_due_o,
     output logic                      sweep_starved_o,
     output conn_id_t                  sweep_conn_o,
@@ -39,6 +42,7 @@ module flt_place_gate
   localparam int unsigned OutDepth = 4;
   localparam int unsigned SweepWait = 64;  // cycles a due sweep visit yields to responses
   localparam int unsigned ScanPace = 4;  // cycles per connection scanned
+  localparam int unsigned FireDepth = 4;
   localparam logic [15:0] WindowMax = '1;
 
   typedef logic [AddrBits-1:0] addr_t;
@@ -74,10 +78,61 @@ module flt_place_gate
 
   assign body_o = last_body_wr_q && last_conn_q == op_conn_i ? last_body_q : body_rd_data;
 
+  // FIRED CONNECTIONS
+  // A firing marks its connection until an ACK of it is released. A marked connection gets a sweep at
+  // the firing and again at every gate write that finds written at its threshold, so the delayed
+  // ACK leaves at the later of the firing and its confirmation. The mark is kept when the firing
+  // finds nothing pending, because the request may still be on its way to the gate.
+  logic     [Depth-1:0] fired;
+  logic                 fire_push;
+  conn_id_t             fire_push_conn;
+  logic                 fire_valid;
+  logic                 fire_take;
+  conn_id_t             fire_conn;
+  logic                 view_due;
+
+  assign view_due = view_i.pending && $signed(view_i.written - view_i.threshold) >= 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired <= '0;
+    end else begin
+      if (push_i) fired[addr_t'(push_data_i.conn.id)] <= 1'b0;
+      if (fire_valid_i) fired[addr_t'(fire_conn_i)] <= 1'b1;
+    end
+  end
+
+  // A firing goes first, and a write that makes a marked connection due takes the place otherwise
+  always_comb begin
+    fire_push      = fire_valid_i;
+    fire_push_conn = fire_conn_i;
+    if (!fire_valid_i && view_wr_i && fired[view_addr_i] && view_due) begin
+      fire_push      = 1'b1;
+      fire_push_conn = conn_id_t'(view_addr_i);
+    end
+  end
+
+  // A push into a full queue is lost, and the scan releases that ACK instead
+  flt_fifo #(
+      .T    (conn_id_t),
+      .DEPTH(FireDepth)
+  ) u_fire_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fire_push),
+      .in_ready_o (),
+      .in_data_i  (fire_push_conn),
+      .out_valid_o(fire_valid),
+      .out_ready_i(fire_take),
+      .out_data_o (fire_conn),
+      .count_o    ()
+  );
+
   // SWEEP
   // A copy of every gate is scanned, one connection every ScanPace cycles. A pending ACK that
   // written has reached gets a sweep operation, which releases it even when its requests were
   // delayed. The scan holds while the release queue is full, because a visit then releases nothing.
+  // A fired connection takes the sweep ahead of the scan, which then visits its find again.
   gate_view_t                           view;
   addr_t                                scan_addr;
   addr_t                                scan_addr_q;
@@ -104,6 +159,7 @@ module flt_place_gate
   assign scan_due = view.pending && $signed(view.written - view.threshold) >= 0;
   assign scan_step = scan_phase == '0 && 32'(ack_count) < OutDepth;
   assign sweep_starved_o = 32'(sweep_wait) == SweepWait;
+  assign fire_take = !sweep_due_o && fire_valid && !init_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,6 +179,10 @@ module flt_place_gate
       if (sweep_take_i) begin
         sweep_due_o <= 1'b0;
         sweep_wait  <= '0;
+      end else if (fire_take) begin
+        sweep_due_o  <= 1'b1;
+        sweep_conn_o <= fire_conn;
+        if (scan_valid_q && scan_due) scan_addr <= scan_addr_q;
       end else if (!sweep_due_o && scan_valid_q && scan_due) begin
         sweep_due_o  <= 1'b1;
         sweep_conn_o <= conn_id_t'(scan_addr_q);

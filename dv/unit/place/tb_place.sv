@@ -90,6 +90,8 @@ module tb_place #(
   conn_buf_t             buf_data;
   logic                  ack_req_valid;
   ack_req_t              ack_req;
+  logic                  dack_fire_valid = 1'b0;
+  conn_id_t              dack_fire_conn = '0;
   logic                  drain_valid;
   place_job_t            drain;
   logic           [15:0] drain_fence;
@@ -177,6 +179,8 @@ module tb_place #(
       .buf_i             (buf_data),
       .ack_valid_i       (ack_req_valid),
       .ack_i             (ack_req),
+      .dack_fire_valid_i (dack_fire_valid),
+      .dack_fire_i       (dack_fire_conn),
       .drain_valid_i     (drain_valid),
       .drain_i           (drain),
       .drain_fence_i     (drain_fence),

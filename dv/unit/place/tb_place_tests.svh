@@ -658,8 +658,10 @@ endtask
 
 // ACK gate: delayed requests leave by the sweep, immediate ones as soon as confirmed
 task automatic test_gate();
+  localparam int unsigned FireBound = 40;  // cycles from the firing or the completion
   int c;
   int unsigned start;
+  int fired;
   c = 21;
   install(c, 16, 32'h0000_4000);
   for (int i = 0; i < 10; i++) begin
@@ -676,7 +678,34 @@ task automatic test_gate();
   start = cycle;
   while (model[c].request_open && cycle - start < 60) @(posedge clk);
   if (model[c].request_open) fail("immediate ACK late");
+
+  // A delayed-ACK firing releases the ACK at the later of the firing and the completion, long
+  // before the sweep comes round. Firings after and before the completion alternate.
+  fired = 0;
+  for (int i = 0; i < 12; i++) begin
+    send(c, model[c].next_send, 300, 1'b0, 1'b1, 1'b0);
+    model[c].next_send += 300;
+    if (i % 2 == 1) fire_dack(c);
+    start = cycle;
+    while (model[c].confirmed != model[c].next_send && cycle - start < 20000) @(posedge clk);
+    if (model[c].confirmed != model[c].next_send) fail("segment never completed");
+    if (i % 2 == 0 && model[c].request_open) fire_dack(c);
+    start = cycle;
+    while (model[c].request_open && cycle - start < FireBound) @(posedge clk);
+    if (model[c].request_open) fail($sformatf("delayed ACK %0d not released by its firing", i));
+    else fired++;
+  end
+  if (fired != 12) fail("firings released too few delayed ACKs");
   finish_case("gate");
+endtask
+
+// Firing of the connection's delayed-ACK timer, as the connection pipeline passes it on
+task automatic fire_dack(int c);
+  @(negedge clk);
+  dack_fire_valid = 1'b1;
+  dack_fire_conn = conn_id_t'(c);
+  @(negedge clk);
+  dack_fire_valid = 1'b0;
 endtask
 
 // Ring wrap, 4 KiB splits and the credit window

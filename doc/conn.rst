@@ -11,9 +11,10 @@ event reads the state, checks it, writes it back with new ECC, and produces
 a decision for ``flt_place``, a buffer instruction for ``flt_bufmgr``, and,
 where needed, an ACK request, an island drain or an exception post. The send
 direction runs in the same pipeline: grant requests of ``flt_sched``, timer
-firings of ``flt_rtx``, doorbells and send-ring read errors are events too,
-and they answer the scheduler, wake it and send timer requests to
-``flt_rtx`` (see Transmit events).
+firings of ``flt_rtx``, doorbells, send-ring read errors and the records of
+segments sent by ``flt_tso_pair`` are events too, and they answer the
+scheduler, wake it and send timer requests to ``flt_rtx`` (see Transmit
+events).
 
 The out-of-order store ``flt_ooo`` sits inside the unit. Every event also
 reads its connection's island record in the same slot, so the two pipelines
@@ -27,7 +28,8 @@ The unit is built from seven files: ``flt_conn_pkg`` (pipeline types),
 wakes), ``flt_conn_emit`` (the last stage, which joins each event's outputs
 with its island result) and ``flt_conn`` (RAM, pipeline, forwarding,
 quarantine bitmap, credits and the ``flt_ooo`` instance). The list
-``rtl/conn/flt_conn.f`` reads ``flt_rtx_pkg`` and ``flt_sched_pkg`` first.
+``rtl/conn/flt_conn.f`` reads ``flt_rtx_pkg`` and ``flt_sched_pkg`` first, and
+``flt_tso_pkg`` must be read before it.
 
 Pipeline
 --------
@@ -273,6 +275,15 @@ the pipeline stops instead.
      - in, out, in
      - ``conn_tx_error_t``
      - send-ring read error of ``flt_tso`` (connection and stop sequence)
+   * - ``seg_sent_valid_i``, ``seg_sent_ready_o``, ``seg_sent_i``
+     - in, out, in
+     - ``flt_tso_pkg::tso_sent_t``
+     - a segment with data, SYN or FIN handed to egress, in sending order
+   * - ``dack_fire_valid_o``, ``dack_fire_o``
+     - out
+     - ``conn_id_t``
+     - delayed-ACK firing of a connection that owes a delayed ACK, towards
+       the ACK gate in ``flt_place``
    * - ``dupack_o``, ``fast_retx_o``, ``timeout_o``
      - out
      - 1 each
@@ -293,7 +304,7 @@ the pipeline stops instead.
      - counter pulses, challenge ACK sent and suppressed, with the event's
        decision
 
-The six input ports use valid and ready. A held item must stay stable.
+The seven input ports use valid and ready. A held item must stay stable.
 Readies are low while the state clear runs and in the cycles that are not
 slots, and no ready depends on its own port's valid. In a slot the readies
 follow these rules, and at most one port takes an item.
@@ -314,7 +325,8 @@ follow these rules, and at most one port takes an item.
   a ready depends on the valids.
 
 The lower ports are, in rotation order after reset, the other-event port,
-the command port, the grant port, the timer port and the read-error port. The
+the command port, the grant port, the timer port, the read-error port and
+the sent port. The
 turn and the rotation are described under Fairness. Order between the ports
 is the order of acceptance, so a host command or another event and a commit
 for the same connection can pass each other before the arbiter.
@@ -354,7 +366,7 @@ is subject only to the other rules from the cycle its response appears. In a
 slot, the readies of the lower ports are high whenever none of the rules
 above holds them low.
 
-With five lower ports and a run of two the bound of a lower port is 14 slots.
+With six lower ports and a run of two the bound of a lower port is 17 slots.
 Where only two lower ports are in use, the bound of each is 5 slots.
 
 .. list-table::
@@ -373,20 +385,20 @@ Where only two lower ports are in use, the bound of each is 5 slots.
    * - commands, two lower ports in use
      - 5
      - 5
-   * - other events, all five in use
-     - 14
-     - 14
-   * - commands, all five in use
-     - 14
-     - 14
+   * - other events, all six in use
+     - 17
+     - 17
+   * - commands, all six in use
+     - 17
+     - 17
 
-``flt_conn_arb`` asserts the commit bound and the bound of 14 for every lower
+``flt_conn_arb`` asserts the commit bound and the bound of 17 for every lower
 port in simulation. ``make test-conn`` also measures the wait of every
 accepted commit, other event and command in every run, against 5 slots in the
-runs that drive only those two lower ports and against 14 in the transmit
+runs that drive only those two lower ports and against 17 in the transmit
 runs, and fails a run in which a wait exceeds its bound. The figures above are
-the longest waits over all twenty-six runs, and the two waits of 14 come from
-the send runs. In the two fairness runs a commit is
+the longest waits over all thirty-five runs, and the waits of 17 come from
+the send runs, which drive all six lower ports. In the two fairness runs a commit is
 valid in every slot, and the other-event and command ports never run empty.
 Commits then took 20,000 of 29,999 slots (1/16 build, 20,000 commits) and
 10,000 of 14,999 (full build, 10,000 commits), a share of 0.667. The other
@@ -450,7 +462,11 @@ carries its phase bit there.
      - bytes acknowledged in congestion avoidance (RFC 5681 section 3.1),
        kept for the send rules
    * - 4
-     - 319:280
+     - 311:280
+     - ``snd_max``
+     - sequence number after the highest byte sent
+   * - 4
+     - 319:312
      - reserved
      - zero
    * - 5
@@ -460,7 +476,7 @@ carries its phase bit there.
    * - 5, 6
      - 399:368
      - ``recover``
-     - ``snd_nxt`` when fast recovery began (RFC 6582)
+     - ``snd_max`` when fast recovery began (RFC 6582)
    * - 6
      - 401:400
      - ``dupacks``
@@ -498,7 +514,8 @@ wrote them.
 Install saturates larger values from the connection block, so an
 ``ssthresh`` of 0xFFFFFFFF (no limit) reads back as 0xFFFFFF. Install sets
 ``max_wnd`` to ``snd_wnd >> snd_wscale``, ``snd_wl1`` to the low 16 bits of
-``rcv_nxt - 1``, ``recover`` to ``snd_una - 1`` (the ISS, RFC 6582 section 3.2 step 1) and
+``rcv_nxt - 1``, ``recover`` to ``snd_una - 1`` (the ISS, RFC 6582 section 3.2 step 1),
+``snd_max`` to ``snd_nxt`` and
 clears ``dupacks``, ``in_recovery`` and the three transmit flags.
 
 Commit events
@@ -536,8 +553,8 @@ the acceptability test.
 #. The acceptability test of RFC 9293 section 3.10.7.4 fails (table below):
    DEC_OLD when the segment ends at or below ``rcv_nxt``, DEC_UNACCEPT
    otherwise.
-#. The ACK is out of range (RFC 5961 section 5.2), that is above both
-   ``snd_nxt`` and ``recover``, or below ``snd_una - (max_wnd <<
+#. The ACK is out of range (RFC 5961 section 5.2), that is above all of
+   ``snd_nxt``, ``snd_max`` and ``recover``, or below ``snd_una - (max_wnd <<
    snd_wscale)``: DEC_CHALLENGE.
 #. URG: DEC_EXCEPTION with reason URG.
 #. FIN. Without payload and with ``seq == rcv_nxt``, DEC_EXCEPTION with
@@ -906,7 +923,8 @@ Commands act on the connection number alone and ignore the generation.
        ``tx_paused`` cleared
    * - CMD_RETRIEVE
      - neither installed nor quarantined
-     - ``installed`` cleared, the response carries the state as read
+     - ``installed`` cleared, the response carries the state as read with
+       ``snd_nxt`` set to ``snd_max``
    * - CMD_ABORT
      - neither installed nor quarantined, and the word reads clean
      - state cleared, generation plus one, quarantine bit cleared
@@ -914,12 +932,17 @@ Commands act on the connection number alone and ignore the generation.
 The response carries the opcode, the connection, the status, and the
 generation and quarantine flag as they stand after the command (an abort of a
 quarantined connection reports the flag clear), and the state (as read for a
-retrieve, as written otherwise).
+retrieve, as written otherwise). A retrieve reports ``snd_max`` as
+``snd_nxt``, because the command queue cancels the grants that segmentation
+has not sent, so the block installed again goes on from the first byte not
+sent. Segments that segmentation had already decided to send when the
+retrieve reached the pipeline leave after it, and their records are dropped
+as stale, so those bytes are sent again after a new install.
 
 Transmit events
 ---------------
 
-The send direction shares the pipeline and the two-cycle loop. Four kinds
+The send direction shares the pipeline and the two-cycle loop. Five kinds
 of event carry it, and each runs the send rules of ``flt_conn_send`` on the
 merged state.
 
@@ -939,6 +962,10 @@ merged state.
    * - read error
      - read error
      - none, see below (it travels as EV_TIMER with its own flag)
+   * - segment sent
+     - sent
+     - SEND_SENT with ``seq_end`` of the record in ``seq`` (it travels as
+       EV_TIMER with its own flag)
    * - EV_SEND_TAIL
      - other event
      - SEND_TAIL with the doorbell value in ``seq``
@@ -948,8 +975,9 @@ on DEC_COMPLETE, DEC_ACK and DEC_ISLAND. The window field it is given is the
 segment's, or the current one when the segment fails the SND.WL1 test. A transmit event takes them whenever it is not
 dropped. Every kind is dropped on a quarantined connection. Grant requests
 and doorbells carry no generation, and they are otherwise dropped only when
-the connection is not installed. Timer firings and read errors are also
-dropped when the generation differs. A dropped event pulses
+the connection is not installed. Timer firings, read errors and sent records
+are also dropped when the generation differs, so a record that arrives after
+a retrieve or an abort is counted in STALE_GEN. A dropped event pulses
 ``stale_o`` or ``quar_drop_o`` like any other. Transmit events make no
 decision, buffer output, ACK request or exception post, apart from the
 QUARANTINE report of a new double-bit error. They are processed while
@@ -958,7 +986,7 @@ placement is paused, because only commits take DEC_STOPPED.
 A read error sets ``tx_paused`` and moves ``snd_nxt`` back to the stop
 sequence when that lies between ``snd_una`` and ``snd_nxt``. While
 ``tx_paused`` is set, grants answer zero bytes, RTO and persist firings do
-nothing and no wake goes out. ACKs are still processed. A CMD_MODIFY with
+nothing and no wake goes out. ACKs and sent records are still processed. A CMD_MODIFY with
 ``tx_resume`` clears the flag, and the restart rule below then rearms the RTO
 and wakes the scheduler. The first grant starts at the stop sequence, which
 releases the pause in ``flt_tso``.
@@ -991,9 +1019,9 @@ The delayed-ACK timer is cancelled lazily, that is never. The rule is:
   while ``dack_armed`` is clear, and sets the bit,
 - an immediate ACK request sends no timer request and leaves the bit and the
   running timer alone,
-- a delayed-ACK firing of the current generation clears the bit and sends
-  nothing, because the ACK gate in ``flt_place`` releases a delayed ACK by
-  itself,
+- a delayed-ACK firing of the current generation clears the bit and, when
+  ``rcv_nxt`` differs from ``last_ack``, pulses ``dack_fire_valid_o`` with
+  the connection in the emit cycle,
 - no event sends TOP_CANCEL for the delayed-ACK timer.
 
 A connection therefore makes at most one delayed-ACK request per
@@ -1003,13 +1031,32 @@ cycles, while 64-byte segments on one connection arrive every 3.58 cycles.
 An arm and a cancel per pair of segments held the arbiter through
 ``rtx_almost_full_i`` and cost line rate.
 
-The rule does not move any ACK. The ACK number and the every-second-segment
-rule come from ``ack_owed`` (see ACK requests), and a delayed ACK leaves when
-the gate's sweep finds it, within the bound that the interface note gives
-(61 us at 4,096 connections when little else is due). That is far inside
-the 500 ms of RFC 9293 section 3.8.6.3. A firing that comes after an immediate ACK finds nothing
-owed and is harmless. A stale firing is dropped as any other (STALE_GEN), and
-a new install starts with the bit clear.
+The ACK number and the every-second-segment rule come from ``ack_owed`` (see
+ACK requests). Only a delayed request leaves ``rcv_nxt`` ahead of
+``last_ack``, so the pulse goes out only while a delayed ACK may still wait
+in the gate. The gate then releases it at the later of the pulse and its
+confirmation (see the note on placement), so a delayed ACK leaves within
+``DACK_TICKS`` plus one tick of the first delayed request after the bit was
+clear. A later delayed request rides on the running timer and leaves
+earlier. The gate's sweep still releases a delayed ACK that no firing
+reaches. A firing after an immediate ACK finds nothing owed and sends no
+pulse. The pulse can still find the ACK already released by the sweep or by
+a data segment, and then the gate releases nothing. A stale firing is
+dropped as any other (STALE_GEN), and a new install starts with the bit
+clear.
+
+A sent record keeps ``snd_max``, the sequence number after the highest byte
+sent, which the send rules use for ``recover`` and for the RTO (see the
+send-side note). ``snd_nxt`` runs ahead of it by the bytes granted to
+segmentation and not yet sent, up to 16 grants. Every segment with data, SYN
+or FIN costs one slot of a lower port, which is one slot per 1,460 bytes
+(8.1 M slots/s) at 100 Gb/s with an MSS of 1,460 and 21 M slots/s with the
+smallest MSS of 512, against the 89 M slots/s that the lower ports keep under
+a full commit backlog. Segments shorter than an MSS come only at the end of
+what the host posted. When records come faster than their slots,
+``seg_sent_ready_o`` stays low and segmentation holds its next frame, so
+the transmit rate drops and commits keep their two slots in three. A record
+waits at most the 17 slots of a lower port.
 
 An accepted CMD_INSTALL or CMD_MODIFY that leaves ``tx_paused`` clear
 restarts the send side from the new state. With a zero window and data posted
@@ -1248,15 +1295,19 @@ the model expects must have arrived.
        a zero window, a read error with grants and an RTO while paused and a
        transmit resume, timers and grants while placement is paused, delayed
        ACKs with one timer request until the firing, also across an
-       immediate ACK, and a delayed-ACK firing, a window
+       immediate ACK, a delayed-ACK firing with an ACK owed (one release
+       pulse) and one after an immediate ACK (none), a window
        update followed by predicted data, a stale timer and a doorbell for a
-       connection not installed, and an ACK with a timestamp sample and SACK
-       blocks. Grant sizes, ssthresh and cwnd are also checked against values
-       worked by hand
+       connection not installed, an ACK with a timestamp sample and SACK
+       blocks, the RTO armed by the first segment sent and not by its grant,
+       stopped by an ACK of every byte sent, and a retrieve with grants not
+       sent and a stale record. Grant sizes, ssthresh, cwnd and the retrieved
+       ``snd_nxt`` are also checked against values worked by hand
    * - send
      - six connections (a third near the 2^32 wrap, half with timestamps),
        random data, duplicate and new ACKs with window changes and SACK
-       blocks, grants of both kinds with random budgets, doorbells, timer
+       blocks, grants of both kinds with random budgets, records of segments
+       sent (new, resent and stale), doorbells, timer
        firings with random masks and stale generations, read errors,
        transmit resumes and credits, 20% input gaps and the timer queue
        nearly full in 10% of cycles
@@ -1303,9 +1354,9 @@ build, islands off) datagram chain jobs against the model, and in
 ``drain_hold_1`` commits waited 6,268 open slots for walk-queue room. Every run fails if no event follows one of its own
 connection at distance two or at distance four. A random run of 20,000
 events sees about 7,100 of the first and 1,300 of the second. In the send
-runs the model predicted 6,658 (``send_1``, 1/16 build) and 6,636 (``send_2``,
-full build) send-side events, among them 1,526 and 1,555 grant answers, 367
-and 422 duplicate ACKs, 18 and 21 entries into fast recovery and 137 and 150
+runs the model predicted 6,624 (``send_1``, 1/16 build) and 6,600 (``send_2``,
+full build) send-side events, among them 1,045 and 975 grant answers, 304
+and 320 duplicate ACKs, 24 and 13 entries into fast recovery and 103 and 128
 timeouts acted on. In ``linerate_1`` (1/16 build) and ``linerate_2`` (full
 build) the 4,000 segments of one connection were taken every 2.00 cycles
 against the 3.58 of line rate. Each run made 7 delayed-ACK timer requests and

@@ -11,7 +11,7 @@ cycle later, each new field is a selection among those values, at most after
 one more compare. The module has no state of its own beyond that one register
 stage, so it adds nothing to the two-cycle loop of a connection.
 
-The rules follow RFC 5681 sections 3.1 and 3.2, RFC 6582 section 3.2,
+The rules follow RFC 5681 sections 3.1 and 3.2, RFC 6582 sections 3.2 and 4,
 RFC 3042 and RFC 6298 section 5. Where they leave a choice, or where this
 block departs from them, the rule below says so.
 
@@ -59,6 +59,11 @@ every cycle.
      - in
      - ``seq_t``
      - doorbell value (``SEND_TAIL``)
+   * - ``sent_end_i``
+     - in
+     - ``seq_t``
+     - sequence number after a segment sent, SYN and FIN counted
+       (``SEND_SENT``)
    * - ``budget_i``
      - in
      - 17
@@ -114,6 +119,10 @@ is active in the first cycle after it.
    * - ``snd_una``, ``snd_nxt``
      - 32 each
      - oldest unacknowledged byte, next byte to grant
+   * - ``snd_max``
+     - 32
+     - sequence number after the highest byte sent, ``snd_nxt`` after
+       install
    * - ``snd_wnd``
      - 32
      - peer window in bytes, scaled
@@ -145,6 +154,11 @@ section 3.2 step 1 starts it. Any lower value would do as well, because
 every test compares an ACK or ``snd_una`` with ``recover`` and both are at
 least ``snd_una``.
 
+``snd_nxt`` counts bytes granted to segmentation, which can be up to 16
+grants ahead of what has left. Only ``snd_max`` tells what the peer can
+hold, so ``recover`` and the RTO follow it. After a timeout ``snd_nxt``
+falls back to ``snd_una`` and ``snd_max`` stays where it was.
+
 Sequence comparisons are signed differences modulo 2^32. Every sum is taken
 modulo 2^32, which is exact as long as the flight and the peer window stay
 below 2^30, the limit of window scaling. ``cwnd`` and ``ssthresh`` saturate
@@ -158,8 +172,10 @@ takes the window, ``snd_wnd = window_i << snd_wscale``.
 
 An ACK of new data (``ack > snd_una``):
 
-- ``snd_una = ack``, and ``snd_nxt = ack`` if the ACK is beyond ``snd_nxt``
-  (after a timeout the peer can acknowledge bytes sent before it),
+- ``snd_una = ack``, ``snd_nxt = ack`` if the ACK is beyond ``snd_nxt``
+  (after a timeout the peer can acknowledge bytes sent before it), and
+  ``snd_max = ack`` if the ACK is beyond ``snd_max`` (a record that comes
+  after its ACK then changes nothing),
 - ``dupacks = 0`` and the request carries ``ack_valid`` and ``ack``,
 - ``wake_new_o`` if ``send_tail`` differs from the new ``snd_nxt``,
 - outside recovery, with ``cwnd < ssthresh``: ``cwnd += min(acked, SMSS)``
@@ -196,7 +212,7 @@ flight. A zero window is excluded because window probes draw such ACKs.
 
 - A duplicate outside recovery increments ``dupacks``. The third one
   (``dupacks`` was 2) enters recovery if ``snd_una > recover``, RFC 6582
-  section 3.2 step 2: ``recover = snd_nxt``, ``ssthresh = max(FlightSize /
+  section 3.2 step 2: ``recover = snd_max``, ``ssthresh = max(FlightSize /
   2, 2 * SMSS)``, ``cwnd = ssthresh + 3 * SMSS``, ``wake_retx_o`` and
   ``fast_retx_o``.
 - A duplicate in recovery adds SMSS to ``cwnd`` and leaves ``dupacks`` alone.
@@ -211,8 +227,9 @@ serves as the first-partial-ACK mark of RFC 6582 section 3.2 step 3.
 
 A new-byte probe (see Grants) sets ``probe_new_o``. An acceptable ACK that
 ends persist clears it, and if that ACK does not reach ``snd_nxt`` the peer
-has dropped the probe byte, so ``snd_nxt`` moves back to the ACK, the RTO is
-cancelled and ``wake_new_o`` is raised. The byte then leads the next grant.
+has dropped the probe byte, so ``snd_nxt`` and ``snd_max`` move back to the
+ACK, the RTO is cancelled and ``wake_new_o`` is raised. The byte then leads
+the next grant.
 
 Timers on an ACK
 ~~~~~~~~~~~~~~~~
@@ -230,11 +247,11 @@ The first matching line sets the timer operations.
    * - persist starts with this ACK
      - persist ARM, RTO CANCEL
    * - persist ends with this ACK
-     - persist CANCEL, RTO ARM if data is in flight after the ACK, else
-       CANCEL
+     - persist CANCEL, RTO ARM if bytes sent are unacknowledged after the
+       ACK, else CANCEL
    * - persist continues, or an ACK at ``snd_una``
      - none
-   * - new data, ``ack >= snd_nxt``
+   * - new data, ``ack >= snd_max``
      - RTO CANCEL
    * - new data, outside recovery, full ACK or first partial ACK
      - RTO ARM
@@ -274,7 +291,8 @@ wakes it. The grant advances ``snd_nxt`` by the bytes granted in the same
 event. When bytes are granted, the request carries ``time_valid`` with
 ``time_end`` equal to the new ``snd_nxt``, or ``retransmit`` instead if
 ``snd_nxt < recover`` (bytes sent before a timeout are not timed, RFC 6298
-section 3). The RTO is armed if nothing was in flight (RFC 6298 rule 5.1).
+section 3). A grant never touches the RTO, which starts only with a segment
+sent (see Segments sent).
 
 A retransmit grant sends from ``snd_una``:
 
@@ -287,6 +305,21 @@ A retransmit grant sends from ``snd_una``:
 - otherwise nothing.
 
 A retransmit grant does not touch the RTO and ignores the budget.
+
+Segments sent (SEND_SENT)
+-------------------------
+
+Segmentation reports every segment with data, SYN or FIN when its first
+beat goes to the egress, window probes and retransmissions included.
+
+- ``snd_max = sent_end`` if ``sent_end`` is beyond ``snd_max``,
+- RTO ARM if ``sent_end`` is beyond ``snd_una``, ``snd_max`` was not beyond
+  ``snd_una`` (no byte sent was waiting for an ACK, so the timer was not
+  running) and persist does not apply. This is RFC 6298 rule 5.1, and the
+  ACK rules above give rules 5.2 and 5.3.
+
+A record at or below ``snd_una`` changes nothing, and nothing else changes
+``snd_nxt``, the congestion state or the wakes.
 
 Send tail (SEND_TAIL)
 ---------------------
@@ -303,8 +336,8 @@ Timer events (SEND_RTO, SEND_PERSIST)
 An RTO acts only while data is in flight and the window is not zero, because
 a firing can pass a cancel in ``flt_rtx``. It sets ``ssthresh = max(FlightSize
 / 2, 2 * SMSS)``, ``cwnd = SMSS``, leaves recovery, clears
-``dupacks`` and ``probe_new``, sets ``recover`` to ``snd_nxt`` if that is not behind it, and
-moves ``snd_nxt`` back to ``snd_una``. Outside recovery with ``snd_una``
+``dupacks`` and ``probe_new``, sets ``recover`` to ``snd_max`` if that is not
+behind it (RFC 6582 section 4), and moves ``snd_nxt`` back to ``snd_una``. Outside recovery with ``snd_una``
 behind ``recover`` the timer has fired again on a segment the go-back already
 sent, and ``ssthresh`` is kept (RFC 5681 section 3.1). The bytes are then granted again as
 new data in slow start. The request carries ``backoff``, ``retransmit`` and
@@ -341,6 +374,13 @@ The cases worth naming:
      - sends nothing if nothing is in flight
    * - doorbell behind ``send_tail``
      - ignored
+   * - an ACK of every byte sent, then the record of the next segment
+     - the ACK cancels the RTO and the record arms it again
+   * - a record after the ACK that covers its segment
+     - changes nothing, the ACK already moved ``snd_max``
+   * - an RTO, then records of segments granted before it
+     - ``snd_max`` grows past ``recover``, and the records arm nothing
+       because the RTO runs
 
 Verification
 ------------
@@ -370,13 +410,20 @@ state back into the next event, so a fault in the unit cannot mask itself.
        ``recover``, zero-window ACKs, a full ACK with data in flight, an RTO
        with go-back and an ACK past ``snd_nxt``, a stale RTO, persist with a
        new-byte probe and a resent probe, the window opening and closing, and
-       an ACK and a grant across the sequence wrap. Each step is also checked
+       an ACK and a grant across the sequence wrap. Recovery that begins with
+       the grants 56,452 bytes ahead of the bytes sent, where the ACK of the
+       resend is a full ACK and no later ACK resends. The RTO started by the
+       first segment sent and not by the grant, kept by the next one,
+       restarted by an ACK of new data, stopped by an ACK of every byte sent
+       and started again by the next segment, a record below ``snd_una``, and
+       a go-back with ``recover`` at ``snd_max``. Each step is also checked
        against values worked by hand.
    * - random_1, random_2
      - 200,000 events in sequences of 20 to 400 on random connections, some
        near the wrap, with duplicate, new, old and partial ACKs, window
-       changes and zero windows, grants, retransmit grants, doorbells, RTO
-       and persist firings
+       changes and zero windows, grants, retransmit grants, records of new,
+       resent and stale segments with ``snd_max`` behind and ahead of
+       ``snd_nxt``, doorbells, RTO and persist firings
    * - states_1
      - 200,000 events on random states in the stated ranges, including
        inconsistent ``dupacks`` and recovery values
@@ -394,10 +441,10 @@ The model also holds the limited transmit, the duplicate-ACK wake, the lost
 probe byte and the repeated timeout, and the random runs feed the probe flag
 back like the state. ``scripts/unit_test.sh dv/unit/conn_send`` runs all six,
 and all pass. The
-random runs enter recovery about 850 times, retransmit on about 2,200 partial
-ACKs and act on about 6,400 timeouts each. They also give about 21,000 grants
-rounded to whole segments short of the tail, about 150 window or cwnd rooms
-below one segment granted with nothing in flight and about 1,400 budgets
+random runs enter recovery about 890 times, retransmit on about 1,480 partial
+ACKs and act on about 5,350 timeouts each. They also give about 13,200 grants
+rounded to whole segments short of the tail, about 125 window or cwnd rooms
+below one segment granted with nothing in flight and about 880 budgets
 below one segment kept in the deficit, and they fail if any of the three
 never occurs.
 
@@ -406,7 +453,7 @@ Integration
 
 ``flt_conn_tx`` in ``flt_conn`` holds the instance. It picks the operation in
 the check stage from the event and the merged state, and ``flt_conn_decide``
-takes ``state_o`` for the ten send fields in the update stage whenever the
+takes ``state_o`` for the eleven send fields in the update stage whenever the
 event is not dropped, and for a commit only on DEC_COMPLETE and DEC_ACK. The
 connection pipeline note (Transmit events) gives the operations, the timer
 requests, the grant answers and the wakes built around the unit.

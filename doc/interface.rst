@@ -1013,13 +1013,16 @@ four-port build).
 
 Retransmission follows RFC 6298 for the timer, with ``RTO_INITIAL``, ``RTO_MIN`` and ``RTO_MAX`` in ticks,
 and RFC 5681 and RFC 6582 for fast retransmit and recovery. The order of the three limits is checked
-when ``CTRL.ENABLE`` is set. A retransmission timeout moves snd_nxt back to snd_una and sends the
-data again as new data in slow start. A fast retransmission resends the first unacknowledged segment. While
+when ``CTRL.ENABLE`` is set. The timer starts when a segment with data leaves while no byte sent before it
+is unacknowledged, restarts with every ACK of new data and stops when every byte sent is acknowledged. A
+retransmission timeout moves snd_nxt back to snd_una and sends the data again as new data in slow start. A
+fast retransmission resends the first unacknowledged segment, and recovery ends with the first ACK of every
+byte that had been sent when it began. While
 the peer's window is zero and data is posted, one-byte probes are sent. The first goes ``PERSIST_TICKS``
 after the window closed, and each later interval is twice the one before, up to ``RTO_MAX`` (or
 ``PERSIST_TICKS`` itself when that is larger), as RFC 9293 section 3.8.6.1 asks. A window that opens ends
 the doubling, and the next zero window starts again from ``PERSIST_TICKS``. The
-delayed-ACK timer of a connection runs for ``DACK_TICKS``.
+delayed-ACK timer of a connection runs for ``DACK_TICKS``, and its expiry releases the delayed ACK.
 
 Retransmissions have their own read path and egress class, so a retransmitted segment does not wait behind
 new data already in segmentation. A retransmission stops where the peer's SACK scoreboard shows a block
@@ -1125,5 +1128,7 @@ Where requests meet
      - The segment is not placed, rcv_nxt returns to its first byte and the peer's retransmission is
        placed. Earlier segments are unaffected.
    * - a delayed ACK request
-     - It leaves no later than 8 times the connection count cycles, plus 66 cycles for every other due ACK,
-       after the confirmed sequence reaches it, and never acknowledges past the confirmed sequence.
+     - It leaves once the confirmed sequence reaches it, no later than ``DACK_TICKS`` plus one tick after
+       the request, or after that confirmation if it comes later, plus 120 cycles and 66 cycles for every
+       other due ACK. Without the timer's expiry it leaves no later than 8 times the connection count cycles, plus 66 cycles for every other
+       due ACK, after the confirmed sequence reaches it. It never acknowledges past the confirmed sequence.

@@ -332,11 +332,13 @@ drives the unit as follows. The connection pipeline note gives the details
   top level asserts that a request is never offered to a full queue.
 - A firing enters the arbiter as an ``EV_TIMER`` event. An RTO firing runs
   the RTO rule, a persist firing rearms persist and wakes the connection for
-  a probe, and a delayed-ACK firing only clears the ``dack_armed`` flag,
-  because placement releases a delayed ACK by itself. A firing whose
-  generation differs from the state is dropped and counted in
-  ``STALE_GEN``. Read errors of ``flt_tso_pair`` use the same event kind
-  with a flag of their own.
+  a probe, and a delayed-ACK firing clears the ``dack_armed`` flag and, when
+  a delayed ACK is owed, tells placement's ACK gate to release it. A firing
+  whose generation differs from the state is dropped and counted in
+  ``STALE_GEN``. Read errors and the records of segments sent by
+  ``flt_tso_pair`` use the same event kind with a flag of their own. The
+  first record of a segment with data while no byte sent is unacknowledged
+  arms the RTO, and grants never do.
 - The delayed-ACK timer is armed only while ``dack_armed`` is clear and is
   never cancelled. An immediate ACK leaves it running, and only its firing
   clears the bit. A connection therefore sends at most one delayed-ACK request

@@ -832,10 +832,11 @@ package flt_pkg;
     seq_t                rcv_limit;      // receive credit plus ring bytes
     seq_t                last_ack;       // ACK number of the last immediate request
     logic [1:0]          dupacks;
-    seq_t                recover;        // snd_nxt when recovery began
+    seq_t                recover;        // snd_max when recovery began
     logic [CwndBits-1:0] cwnd;
     logic [CwndBits-1:0] ssthresh;
-    logic [39:0]         reserved;       // written as zero
+    logic [7:0]          reserved;       // written as zero
+    seq_t                snd_max;        // after the highest byte sent
     logic [CwndBits-1:0] bytes_acked;    // RFC 5681 section 3.1 byte count
     logic [31:0]         ts_recent;
     logic [31:0]         ts_offset;

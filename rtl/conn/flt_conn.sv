@@ -94,10 +94,16 @@ module flt_conn #(
     input logic rtx_almost_full_i,
     input logic [31:0] dack_ticks_i,
     input logic [31:0] persist_ticks_i,
+    output logic dack_fire_valid_o,  // release the connection's delayed ACK
+    output flt_pkg::conn_id_t dack_fire_o,
     // send-ring read errors of flt_tso
     input logic tx_error_valid_i,
     output logic tx_error_ready_o,
     input flt_pkg::conn_tx_error_t tx_error_i,
+    // segments sent, from flt_tso_pair
+    input logic seg_sent_valid_i = 1'b0,
+    output logic seg_sent_ready_o,
+    input flt_tso_pkg::tso_sent_t seg_sent_i = '0,
     // transmit counts
     output logic dupack_o,
     output logic fast_retx_o,
@@ -168,7 +174,7 @@ module flt_conn #(
 
   assign init_done_o = !init_busy && ooo_init_done;
   assign next_valid = commit_open || other_valid_i || (cmd_valid_i && !cmd_pending) ||
-      grant_valid_i || timer_valid_i || tx_error_valid_i;
+      grant_valid_i || timer_valid_i || tx_error_valid_i || seg_sent_valid_i;
   assign announced_ok = !steal_last || (announced_valid && announced_id == issue_event.conn.id);
   assign arb_slot = slot && !init_busy && ooo_ready && !hold_i && !rtx_almost_full_i &&
       announced_ok && (admit_req_ready_i || !ooo_enable_i);
@@ -208,6 +214,9 @@ module flt_conn #(
       .tx_error_valid_i(tx_error_valid_i),
       .tx_error_ready_o(tx_error_ready_o),
       .tx_error_i      (tx_error_i),
+      .sent_valid_i    (seg_sent_valid_i),
+      .sent_ready_o    (seg_sent_ready_o),
+      .sent_i          (seg_sent_i),
       .issue_o         (issue),
       .event_o         (issue_event)
   );
@@ -343,6 +352,7 @@ module flt_conn #(
   // verilator lint_off UNUSEDSIGNAL
   seq_t                snd_room;
   seq_t                recover_room;
+  seq_t                max_room;
   logic         [31:0] paws_delta;
   seq_t                acked_delta;
   seq_t                limit_offset;
@@ -374,6 +384,7 @@ module flt_conn #(
   assign ack_offset = check_event.ack - merged.snd_una;
   assign snd_room = merged.snd_nxt - check_event.ack;
   assign recover_room = merged.recover - check_event.ack;
+  assign max_room = merged.snd_max - check_event.ack;
   assign paws_delta = check_event.ts_val - merged.ts_recent;
   assign acked_delta = merged.last_ack - check_event.seq;
   assign seq_offset = check_event.seq - merged.rcv_nxt;
@@ -396,6 +407,7 @@ module flt_conn #(
     checks.ack_ahead          = ack_offset != '0 && !ack_offset[31];
     checks.ack_within         = !snd_room[31];
     checks.ack_within_recover = !recover_room[31];
+    checks.ack_within_max     = !max_room[31];
     checks.ack_floor_ok       = !ack_floor[31];
     checks.paws_ok            = !paws_delta[31];
     checks.seq_acked          = !acked_delta[31];
@@ -533,6 +545,7 @@ module flt_conn #(
   logic                       tx_dupack;
   logic                       tx_fast_retx;
   logic                       tx_timeout;
+  logic                       tx_dack_fire;
 
   flt_conn_tx u_tx (
       .clk_i          (clk_i),
@@ -559,6 +572,7 @@ module flt_conn #(
       .wake_o         (tx_wake),
       .rsp_valid_o    (tx_rsp_valid),
       .rsp_o          (tx_rsp),
+      .dack_fire_o    (tx_dack_fire),
       .dupack_o       (tx_dupack),
       .fast_retx_o    (tx_fast_retx),
       .timeout_o      (tx_timeout)
@@ -572,6 +586,7 @@ module flt_conn #(
   logic                             out_grant_valid;
   flt_sched_pkg::grant_rsp_t        out_grant;
   logic                       [2:0] out_tx_pulses;
+  logic                             out_dack_fire;
   flt_pkg::conn_id_t                out_tx_conn;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -580,6 +595,8 @@ module flt_conn #(
       out_wake_valid    <= 1'b0;
       out_grant_valid   <= 1'b0;
       out_tx_pulses     <= '0;
+      out_dack_fire     <= 1'b0;
+      dack_fire_valid_o <= 1'b0;
       rtx_valid_o       <= 1'b0;
       wake_valid_o      <= 1'b0;
       grant_rsp_valid_o <= 1'b0;
@@ -591,6 +608,8 @@ module flt_conn #(
       out_wake_valid                     <= tx_wake_valid;
       out_grant_valid                    <= tx_rsp_valid;
       out_tx_pulses                      <= {tx_dupack, tx_fast_retx, tx_timeout};
+      out_dack_fire                      <= tx_dack_fire;
+      dack_fire_valid_o                  <= out_dack_fire;
       rtx_valid_o                        <= out_rtx_valid;
       wake_valid_o                       <= out_wake_valid;
       grant_rsp_valid_o                  <= out_grant_valid;
@@ -607,6 +626,7 @@ module flt_conn #(
     grant_rsp_o <= out_grant;
     out_tx_conn <= update_event.conn.id;
     tx_conn_o   <= out_tx_conn;
+    dack_fire_o <= out_tx_conn;
   end
 
   // CONTROL REGISTERS
@@ -877,6 +897,13 @@ module flt_conn #(
       cmd_i
   ))
   else $error("flt_conn: command changed while waiting");
+
+  a_sent_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_sent_valid_i && !seg_sent_ready_o |=> seg_sent_valid_i && $stable(
+      seg_sent_i
+  ))
+  else $error("flt_conn: sent record changed while waiting");
 
   a_credit_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) exc_credit_i |-> credits != '1)

@@ -22,18 +22,25 @@ module flt_conn_arb (
     input  logic                             tx_error_valid_i,
     output logic                             tx_error_ready_o,
     input  flt_pkg::conn_tx_error_t          tx_error_i,
+    input  logic                             sent_valid_i,
+    output logic                             sent_ready_o,
+    // Only the end of a sent segment is used
+    // verilator lint_off UNUSEDSIGNAL
+    input  flt_tso_pkg::tso_sent_t           sent_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                             issue_o,
     output flt_conn_pkg::conn_event_t        event_o
 );
 
   import flt_pkg::*;
 
-  localparam int unsigned LowerPorts = 5;
+  localparam int unsigned LowerPorts = 6;
   localparam int unsigned OtherPort = 0;
   localparam int unsigned CmdPort = 1;
   localparam int unsigned GrantPort = 2;
   localparam int unsigned TimerPort = 3;
   localparam int unsigned ErrorPort = 4;
+  localparam int unsigned SentPort = 5;
   localparam int unsigned CommitRun = 2;  // commit grants before a waiting lower port goes first
   localparam int unsigned RunBits = $clog2(CommitRun + 1);
 
@@ -59,6 +66,7 @@ module flt_conn_arb (
   assign lower_valid[GrantPort] = grant_valid_i;
   assign lower_valid[TimerPort] = timer_valid_i;
   assign lower_valid[ErrorPort] = tx_error_valid_i;
+  assign lower_valid[SentPort]  = sent_valid_i;
 
   always_comb begin
     for (int port = 0; port < LowerPorts; port++) begin
@@ -95,6 +103,7 @@ module flt_conn_arb (
   assign grant_ready_o    = lower_ready[GrantPort];
   assign timer_ready_o    = lower_ready[TimerPort];
   assign tx_error_ready_o = lower_ready[ErrorPort];
+  assign sent_ready_o     = lower_ready[SentPort];
   assign issue_o          = commit_grant || (lower_any && lower_open);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,8 +147,8 @@ module flt_conn_arb (
   end
 
   // LOWER PORT EVENTS
-  // The command itself is held by the pipeline until its response. Grants carry no generation,
-  // and a read error travels as a timer event with its own flag.
+  // The command itself is held by the pipeline until its response. Grants carry no generation. A
+  // read error and a sent record travel as timer events with a flag of their own.
   always_comb begin
     for (int port = 0; port < LowerPorts; port++) begin
       lower_event[port]      = '0;
@@ -166,6 +175,11 @@ module flt_conn_arb (
     lower_event[ErrorPort].conn = tx_error_i.conn;
     lower_event[ErrorPort].seq = tx_error_i.seq;
     lower_event[ErrorPort].tx_error = 1'b1;
+
+    lower_event[SentPort].kind = EV_TIMER;
+    lower_event[SentPort].conn = sent_i.conn;
+    lower_event[SentPort].seq = sent_i.seq_end;
+    lower_event[SentPort].sent = 1'b1;
   end
 
   always_comb begin

@@ -137,8 +137,10 @@ module flt_conn_decide (
   assign right_trim = in_order && checks_i.seq_match && checks_i.room_new[31];
   assign rst_in_window = !checks_i.wnd_zero && checks_i.seq_ahead && checks_i.seq_below_limit;
 
-  // RFC 5961 section 5.2, with recover allowed above snd_nxt after a timeout
-  assign ack_in_range = (checks_i.ack_within || checks_i.ack_within_recover) && checks_i.ack_floor_ok;
+  // RFC 5961 section 5.2. After a timeout snd_nxt is behind the bytes sent, which recover and
+  // snd_max still cover.
+  assign ack_in_range = (checks_i.ack_within || checks_i.ack_within_recover ||
+      checks_i.ack_within_max) && checks_i.ack_floor_ok;
 
   assign fin_data = flag_fin && in_order && !right_trim;
 
@@ -266,6 +268,7 @@ module flt_conn_decide (
     installed_state.rcv_nxt = cmd_i.block.rcv_nxt;
     installed_state.snd_una = cmd_i.block.snd_una;
     installed_state.snd_nxt = cmd_i.block.snd_nxt;
+    installed_state.snd_max = cmd_i.block.snd_nxt;
     installed_state.snd_wnd = cmd_i.block.snd_wnd;
     installed_state.expected_word = {
       16'(cmd_i.block.rcv_nxt - 32'd1), 16'(cmd_i.block.snd_wnd >> cmd_i.block.snd_wscale)
@@ -355,6 +358,7 @@ module flt_conn_decide (
     if (take_send_o) begin
       state_o.snd_una           = send_i.snd_una;
       state_o.snd_nxt           = send_i.snd_nxt;
+      state_o.snd_max           = send_i.snd_max;
       state_o.snd_wnd           = send_i.snd_wnd;
       state_o.send_tail         = send_i.send_tail;
       state_o.recover           = send_i.recover;
@@ -399,6 +403,9 @@ module flt_conn_decide (
     cmd_rsp_o.quarantined = dropped && !release_o;
     cmd_rsp_o.gen = state_o.gen;
     cmd_rsp_o.state = cmd_i.op == CMD_RETRIEVE ? state_i : state_o;
+
+    // Grants not yet sent are cancelled by the retrieve, so the block gets the end of the bytes sent
+    if (cmd_i.op == CMD_RETRIEVE) cmd_rsp_o.state.snd_nxt = state_i.snd_max;
   end
 
   // OUTPUTS

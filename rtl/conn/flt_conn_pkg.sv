@@ -27,6 +27,7 @@ package flt_conn_pkg;
     logic [16:0] budget;  // grant request
     flt_rtx_pkg::timer_mask_t expired;  // timer firing
     logic tx_error;  // send-ring read error, stop sequence in seq
+    logic sent;  // segment handed to egress, its end in seq
     logic datagram;  // reassembled datagram, its payload in a buffer chain
   } conn_event_t;
 
@@ -38,6 +39,7 @@ package flt_conn_pkg;
     logic                ack_ahead;
     logic                ack_within;
     logic                ack_within_recover;  // ack at or below recover
+    logic                ack_within_max;      // ack at or below snd_max
     logic                ack_floor_ok;        // ack at or above snd_una less MAX.SND.WND
     logic                paws_ok;
     logic                seq_acked;

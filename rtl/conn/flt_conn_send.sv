@@ -8,6 +8,7 @@ module flt_conn_send (
     input  logic                       [15:0] window_i,       // as on the wire, not yet scaled
     input  logic                              plain_i,        // no payload, SYN or FIN
     input  flt_pkg::seq_t                     tail_i,         // doorbell value
+    input  flt_pkg::seq_t                     sent_end_i,     // end of a segment sent
     input  logic                       [16:0] budget_i,       // grant request, 1 to 65,536
     input  flt_sched_pkg::send_state_t        state_i,        // merged state
     input  logic                              probe_new_i,    // the last probe sent a new byte
@@ -46,6 +47,12 @@ module flt_conn_send (
     logic [16:0] budget;
     logic [31:0] ack_una;        // ack - snd_una
     logic [31:0] ack_nxt;        // ack - snd_nxt
+    logic [31:0] ack_max;        // ack - snd_max
+    seq_t        sent_end;
+    logic [31:0] sent_una;       // sent_end - snd_una
+    logic [31:0] sent_max;       // sent_end - snd_max
+    logic [31:0] max_una;        // snd_max - snd_una
+    logic [31:0] max_recover;    // snd_max - recover
     logic [31:0] ack_recover;    // ack - recover
     logic [31:0] una_recover;    // snd_una - recover
     logic [31:0] nxt_recover;    // snd_nxt - recover
@@ -109,6 +116,12 @@ module flt_conn_send (
 
     check_d.ack_una       = ack_i - st.snd_una;
     check_d.ack_nxt       = ack_i - st.snd_nxt;
+    check_d.ack_max       = ack_i - st.snd_max;
+    check_d.sent_end      = sent_end_i;
+    check_d.sent_una      = sent_end_i - st.snd_una;
+    check_d.sent_max      = sent_end_i - st.snd_max;
+    check_d.max_una       = st.snd_max - st.snd_una;
+    check_d.max_recover   = st.snd_max - st.recover;
     check_d.ack_recover   = ack_i - st.recover;
     check_d.una_recover   = st.snd_una - st.recover;
     check_d.nxt_recover   = st.snd_nxt - st.recover;
@@ -180,6 +193,8 @@ module flt_conn_send (
   logic                ack_new;
   logic                ack_same;
   logic                ack_past_nxt;  // ack >= snd_nxt
+  logic                ack_past_max;  // ack >= snd_max, nothing sent is left unacknowledged
+  logic                sent_held;  // bytes sent and not acknowledged before this event
   logic                ack_full;  // ack >= recover
   logic                ack_above_recover;
   logic                outstanding;
@@ -227,9 +242,11 @@ module flt_conn_send (
   assign ack_new = !check_q.ack_una[31] && check_q.ack_una != '0;
   assign ack_same = check_q.ack_una == '0;
   assign ack_past_nxt = !check_q.ack_nxt[31];
+  assign ack_past_max = !check_q.ack_max[31];
+  assign sent_held = !check_q.max_una[31] && check_q.max_una != '0;
   assign ack_full = !check_q.ack_recover[31];
   assign ack_above_recover = ack_full && check_q.ack_recover != '0;
-  assign outstanding = ack_new ? !ack_past_nxt : check_q.flight != '0;
+  assign outstanding = ack_new ? !ack_past_max : sent_held;
   assign persist_before = check_q.wnd_zero && check_q.tail_ne_una;
   assign persist_after     = check_q.wnd_new_zero && (ack_new ? check_q.tail_ne_ack : check_q.tail_ne_una);
   assign duplicate = ack_same && check_q.plain && check_q.wnd_same && !check_q.wnd_new_zero &&
@@ -348,6 +365,7 @@ module flt_conn_send (
         if (ack_new) begin
           state_o.snd_una = check_q.ack;
           if (ack_past_nxt) state_o.snd_nxt = check_q.ack;
+          if (ack_past_max) state_o.snd_max = check_q.ack;
           rtx_o.ack_valid     = 1'b1;
           rtx_o.ack           = check_q.ack;
           wake_new_o          = ack_past_nxt ? check_q.tail_ne_ack : check_q.tail_ne_nxt;
@@ -378,7 +396,7 @@ module flt_conn_send (
             state_o.dupacks = st.dupacks == 2'd3 ? 2'd3 : st.dupacks + 2'd1;
             if (third) begin
               state_o.in_recovery = 1'b1;
-              state_o.recover     = st.snd_nxt;
+              state_o.recover     = st.snd_max;
               state_o.ssthresh    = ssthresh_cut;
               state_o.cwnd        = recovery_cwnd;
               state_o.bytes_acked = '0;
@@ -394,6 +412,7 @@ module flt_conn_send (
         if ((ack_new || ack_same) && !persist_after) probe_new_o = 1'b0;
         if ((ack_new || ack_same) && probe_lost) begin
           state_o.snd_nxt = check_q.ack;
+          state_o.snd_max = check_q.ack;
           wake_new_o      = 1'b1;
         end
 
@@ -406,7 +425,7 @@ module flt_conn_send (
             rtx_o.timer_op[TimerPersist] = TOP_CANCEL;
             rtx_o.timer_op[TimerRto]     = outstanding && !probe_lost ? TOP_ARM : TOP_CANCEL;
           end else if (!persist_after && ack_new) begin
-            if (ack_past_nxt) rtx_o.timer_op[TimerRto] = TOP_CANCEL;
+            if (ack_past_max) rtx_o.timer_op[TimerRto] = TOP_CANCEL;
             else if (!st.in_recovery || ack_full || first_partial) begin
               rtx_o.timer_op[TimerRto] = TOP_ARM;
             end
@@ -444,7 +463,6 @@ module flt_conn_send (
           rtx_o.time_valid = !check_q.nxt_recover[31];
           rtx_o.time_end   = state_o.snd_nxt;
           rtx_o.retransmit = check_q.nxt_recover[31];
-          if (check_q.flight == '0) rtx_o.timer_op[TimerRto] = TOP_ARM;
         end
       end
 
@@ -484,13 +502,22 @@ module flt_conn_send (
           state_o.snd_nxt     = st.snd_una;
           state_o.in_recovery = 1'b0;
           state_o.dupacks     = '0;
-          if (!check_q.nxt_recover[31]) state_o.recover = st.snd_nxt;
+          if (!check_q.max_recover[31]) state_o.recover = st.snd_max;
           rtx_o.backoff            = 1'b1;
           rtx_o.retransmit         = 1'b1;
           rtx_o.timer_op[TimerRto] = TOP_ARM;
           wake_new_o               = 1'b1;
           timeout_o                = 1'b1;
           probe_new_o              = 1'b0;
+        end
+      end
+
+      // RFC 6298 5.1: a segment sent starts the RTO unless sent bytes are already waiting for an ACK.
+      // While persist applies the persist timer covers the probe instead.
+      SEND_SENT: begin
+        if (!check_q.sent_max[31] && check_q.sent_max != '0) state_o.snd_max = check_q.sent_end;
+        if (!check_q.sent_una[31] && check_q.sent_una != '0 && !sent_held && !probe) begin
+          rtx_o.timer_op[TimerRto] = TOP_ARM;
         end
       end
 
@@ -530,6 +557,11 @@ module flt_conn_send (
       op_q == SEND_GRANT && !mss_zero && grant_bytes_o != '0 && 32'(grant_bytes_o) < 32'(st.mss) &&
       state_o.snd_nxt != st.send_tail |-> check_q.flight == '0)
   else $error("flt_conn_send: part of a segment granted with data in flight");
+
+  sent_max_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_q == SEND_SENT |-> state_o.snd_nxt == st.snd_nxt && !wake_new_o && !wake_retx_o)
+  else $error("flt_conn_send: a sent record moved snd_nxt or woke the scheduler");
 
   one_wake_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -29,6 +29,7 @@ module flt_conn_tx (
     output flt_sched_pkg::sched_wake_t        wake_o,
     output logic                              rsp_valid_o,
     output flt_sched_pkg::grant_rsp_t         rsp_o,
+    output logic                              dack_fire_o,      // release the delayed ACK
     output logic                              dupack_o,
     output logic                              fast_retx_o,
     output logic                              timeout_o
@@ -54,6 +55,7 @@ module flt_conn_tx (
     send_state_t fields;
     fields.snd_una     = state.snd_una;
     fields.snd_nxt     = state.snd_nxt;
+    fields.snd_max     = state.snd_max;
     fields.snd_wnd     = state.snd_wnd;
     fields.send_tail   = state.send_tail;
     fields.recover     = state.recover;
@@ -68,7 +70,8 @@ module flt_conn_tx (
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Grants and timer firings do nothing while a send-ring read error holds the connection
+  // Grants and timer firings do nothing while a send-ring read error holds the connection. A sent
+  // record still counts, because its segment is on the wire.
   always_comb begin
     op = SEND_NONE;
     unique case (check_event_i.kind)
@@ -77,7 +80,8 @@ module flt_conn_tx (
         if (!check_state_i.flags.tx_paused) op = check_event_i.retx ? SEND_RETX : SEND_GRANT;
       end
       EV_TIMER: begin
-        if (!check_event_i.tx_error && !check_state_i.flags.tx_paused) begin
+        if (check_event_i.sent) op = SEND_SENT;
+        else if (!check_event_i.tx_error && !check_state_i.flags.tx_paused) begin
           if (check_event_i.expired[TimerRto]) op = SEND_RTO;
           else if (check_event_i.expired[TimerPersist]) op = SEND_PERSIST;
         end
@@ -130,6 +134,7 @@ module flt_conn_tx (
       .window_i     (check_window_i),
       .plain_i      (plain),
       .tail_i       (check_event_i.seq),
+      .sent_end_i   (check_event_i.seq),
       .budget_i     (check_event_i.budget),
       .state_i      (check_send),
       .probe_new_i  (check_state_i.flags.probe_new),
@@ -179,6 +184,14 @@ module flt_conn_tx (
   // The delayed-ACK timer is never cancelled and only its firing clears dack_armed, so a connection
   // arms it at most once per interval. A cancel per immediate ACK would take one flt_rtx slot per
   // small segment, and flt_rtx takes one request of a connection every 16 cycles.
+  logic dack_fired;
+
+  assign dack_fired = valid_i && take_i && event_i.kind == EV_TIMER && !event_i.tx_error &&
+      !event_i.sent && event_i.expired[TimerDack];
+
+  // Only a delayed request leaves rcv_nxt ahead of the last immediate ACK number
+  assign dack_fire_o = dack_fired && state_i.rcv_nxt != state_i.last_ack;
+
   always_comb begin
     state_o = decided_i;
     dack_op = TOP_KEEP;
@@ -190,9 +203,7 @@ module flt_conn_tx (
       dack_op = TOP_ARM;
       state_o.flags.dack_armed = 1'b1;
     end
-    if (take_i && event_i.kind == EV_TIMER && !event_i.tx_error && event_i.expired[TimerDack]) begin
-      state_o.flags.dack_armed = 1'b0;
-    end
+    if (dack_fired) state_o.flags.dack_armed = 1'b0;
   end
 
   assign sack_part = take_i && op_q == SEND_ACK && state_i.flags.sack_ok &&

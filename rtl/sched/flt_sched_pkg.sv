@@ -17,13 +17,15 @@ package flt_sched_pkg;
     SEND_RETX    = 3'd3,  // retransmit grant request from the scheduler
     SEND_TAIL    = 3'd4,  // send tail doorbell
     SEND_RTO     = 3'd5,  // retransmission timer expired
-    SEND_PERSIST = 3'd6   // persist timer expired
+    SEND_PERSIST = 3'd6,  // persist timer expired
+    SEND_SENT    = 3'd7   // segment handed to egress
   } send_op_e;
 
   // Send-side fields of the connection state
   typedef struct packed {
     seq_t                  snd_una;
     seq_t                  snd_nxt;
+    seq_t                  snd_max;      // after the highest byte sent
     logic [31:0]           snd_wnd;      // peer window in bytes, scaled
     seq_t                  send_tail;
     seq_t                  recover;

@@ -779,6 +779,11 @@ module flt_toe
   logic conn_other_valid;
   logic conn_other_ready;
   conn_other_t conn_other;
+  logic conn_sent_valid;
+  logic conn_sent_ready;
+  flt_tso_pkg::tso_sent_t conn_sent;
+  logic dack_fire_valid;
+  conn_id_t dack_fire;
 
   // DESCRIPTOR PORT CLIENTS
   // Island writes and steal reads, drained chain reads, frees, and reassembly. Frees alone use no
@@ -872,9 +877,14 @@ module flt_toe
       .rtx_almost_full_i(rtx_almost_full),
       .dack_ticks_i     (dack_ticks),
       .persist_ticks_i  (persist_ticks),
+      .dack_fire_valid_o(dack_fire_valid),
+      .dack_fire_o      (dack_fire),
       .tx_error_valid_i (tx_error_valid),
       .tx_error_ready_o (tx_error_ready),
       .tx_error_i       (tx_error),
+      .seg_sent_valid_i (conn_sent_valid),
+      .seg_sent_ready_o (conn_sent_ready),
+      .seg_sent_i       (conn_sent),
       .dupack_o         (send_dupack),
       .fast_retx_o      (),
       .timeout_o        (send_timeout),
@@ -999,6 +1009,8 @@ module flt_toe
       .buf_i             (conn_buf),
       .ack_valid_i       (conn_ack_valid),
       .ack_i             (conn_ack),
+      .dack_fire_valid_i (dack_fire_valid),
+      .dack_fire_i       (dack_fire),
       .drain_valid_i     (drain_valid),
       .drain_i           (drain),
       .drain_fence_i     (drain_fence),
@@ -1437,6 +1449,17 @@ module flt_toe
   logic retransmit_sent;
   conn_id_t retransmit_sent_conn;
   logic retransmit_stale;
+
+  // SEGMENTS SENT
+  logic tso_sent_valid;
+  logic tso_sent_ready;
+  flt_tso_pkg::tso_sent_t tso_sent;
+
+  assign tso_sent_valid = 1'b0;
+  assign tso_sent = '0;
+  assign tso_sent_ready = conn_sent_ready;
+  assign conn_sent_valid = tso_sent_valid;
+  assign conn_sent = tso_sent;
 
   flt_tso_pair #(
       .CFG         (CFG),

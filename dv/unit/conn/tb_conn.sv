@@ -110,6 +110,11 @@ module tb_conn #(
   logic                                    tx_error_valid;
   logic                                    tx_error_ready;
   conn_tx_error_t                          tx_error_data;
+  logic                                    sent_valid;
+  logic                                    sent_ready;
+  flt_tso_pkg::tso_sent_t                  sent_data;
+  logic                                    dack_fire_valid;
+  conn_id_t                                dack_fire_conn;
   logic                                    dupack_pulse;
   logic                                    fast_retx_pulse;
   logic                                    timeout_pulse;
@@ -196,6 +201,11 @@ module tb_conn #(
       .tx_error_valid_i (tx_error_valid),
       .tx_error_ready_o (tx_error_ready),
       .tx_error_i       (tx_error_data),
+      .seg_sent_valid_i (sent_valid),
+      .seg_sent_ready_o (sent_ready),
+      .seg_sent_i       (sent_data),
+      .dack_fire_valid_o(dack_fire_valid),
+      .dack_fire_o      (dack_fire_conn),
       .dupack_o         (dupack_pulse),
       .fast_retx_o      (fast_retx_pulse),
       .timeout_o        (timeout_pulse),
@@ -262,6 +272,7 @@ module tb_conn #(
   flt_sched_pkg::grant_req_t grant_queue[$];
   flt_rtx_pkg::rtx_event_t   timer_queue[$];
   conn_tx_error_t            error_queue[$];
+  flt_tso_pkg::tso_sent_t    sent_queue[$];
   int unsigned   almost_full_percent = 0;
   int unsigned   drain_hold_percent = 0;  // chance of placement's walk queue being short of room
   int unsigned   datagram_percent = 0;  // chance of a commit being a reassembled datagram
@@ -312,7 +323,7 @@ module tb_conn #(
   // ports in use and a commit run of two the bound is 3K - 1 slots.
   localparam int CommitWaitBound = 1;
   localparam int LowerWaitBound = 5;
-  localparam int AllLowerWaitBound = 14;
+  localparam int AllLowerWaitBound = 17;
   int wait_bound[3] = '{CommitWaitBound, LowerWaitBound, LowerWaitBound};
   string source_name[3] = '{"commit", "other", "command"};
   bit waiting[3];
@@ -333,6 +344,7 @@ module tb_conn #(
       SRC_GRANT: return int'(r.grant.conn);
       SRC_TIMER: return int'(r.timer.conn.id);
       SRC_ERROR: return int'(r.tx_error.conn.id);
+      SRC_SENT: return int'(r.sent.conn.id);
       default: return int'(r.cmd.id);
     endcase
   endfunction
@@ -440,6 +452,7 @@ module tb_conn #(
       grant_valid  <= 1'b0;
       timer_valid  <= 1'b0;
       tx_error_valid <= 1'b0;
+      sent_valid <= 1'b0;
       rtx_almost_full <= 1'b0;
       drain_hold <= 1'b0;
     end else begin
@@ -450,6 +463,7 @@ module tb_conn #(
       r.grant = '0;
       r.timer = '0;
       r.tx_error = '0;
+      r.sent = '0;
       r.tick = tick;
       if (commit_valid && commit_ready) begin
         r.source = SRC_COMMIT;
@@ -496,6 +510,12 @@ module tb_conn #(
         r.tx_error = tx_error_data;
         pending.push_back('{request: r, accepted: cycle});
         void'(error_queue.pop_front());
+      end
+      if (sent_valid && sent_ready) begin
+        r.source = SRC_SENT;
+        r.sent = sent_data;
+        pending.push_back('{request: r, accepted: cycle});
+        void'(sent_queue.pop_front());
       end
       if (pending.size() > 0 && pending[$].accepted == cycle) begin
         if (last_accept.exists(id_of(pending[$].request))) begin
@@ -558,6 +578,10 @@ module tb_conn #(
       if (!(tx_error_valid && !tx_error_ready)) begin
         tx_error_valid <= error_queue.size() > 0 && $urandom_range(99) >= gap_percent;
         tx_error_data  <= error_queue[0];
+      end
+      if (!(sent_valid && !sent_ready)) begin
+        sent_valid <= sent_queue.size() > 0 && $urandom_range(99) >= gap_percent;
+        sent_data  <= sent_queue[0];
       end
       rtx_almost_full <= almost_full_percent != 0 && $urandom_range(99) < almost_full_percent;
       drain_hold <= drain_hold_percent != 0 && $urandom_range(99) < drain_hold_percent;
@@ -707,6 +731,7 @@ module tb_conn #(
   int tx_dupacks;
   int tx_fast_retx;
   int tx_timeouts;
+  int dack_fires;
 
   always @(posedge clk) begin
     expect_t e;
@@ -735,6 +760,9 @@ module tb_conn #(
       if (dupack_pulse !== e.dupack || fast_retx_pulse !== e.fast_retx || timeout_pulse !== e.timeout)
         fail($sformatf("duplicate %0d fast retransmit %0d timeout %0d, expected %0d %0d %0d",
                        dupack_pulse, fast_retx_pulse, timeout_pulse, e.dupack, e.fast_retx, e.timeout));
+      if (dack_fire_valid !== e.dack_fire || (e.dack_fire && dack_fire_conn !== e.wake.conn))
+        fail($sformatf("delayed-ACK release %0d for %0d, expected %0d for %0d", dack_fire_valid,
+                       dack_fire_conn, e.dack_fire, e.wake.conn));
       if ((e.dupack || e.fast_retx || e.timeout) && tx_conn !== e.wake.conn)
         fail($sformatf("counter pulses name connection %0d, expected %0d", tx_conn, e.wake.conn));
       if (grant_rsp_valid) seen_grants.push_back(grant_rsp);
@@ -747,8 +775,9 @@ module tb_conn #(
       tx_dupacks += int'(dupack_pulse);
       tx_fast_retx += int'(fast_retx_pulse);
       tx_timeouts += int'(timeout_pulse);
+      dack_fires += int'(dack_fire_valid);
     end else if (rtx_valid || wake_valid || grant_rsp_valid || dupack_pulse || fast_retx_pulse ||
-                 timeout_pulse) begin
+                 timeout_pulse || dack_fire_valid) begin
       fail("send-side output without an event");
     end
   end
@@ -894,8 +923,8 @@ module tb_conn #(
       @(posedge clk);
     while (commit_queue.size() + other_queue.size() + cmd_queue.size() + pending.size() +
            expected.size() + grant_queue.size() + timer_queue.size() + error_queue.size() +
-           tx_expected.size() > 0 || commit_valid || other_valid || cmd_valid || grant_valid ||
-           timer_valid || tx_error_valid);
+           sent_queue.size() + tx_expected.size() > 0 || commit_valid || other_valid || cmd_valid ||
+           grant_valid || timer_valid || tx_error_valid || sent_valid);
     repeat (8) @(posedge clk);
   endtask
 
@@ -1071,6 +1100,7 @@ module tb_conn #(
     grant_valid = 1'b0;
     timer_valid = 1'b0;
     tx_error_valid = 1'b0;
+    sent_valid = 1'b0;
     rtx_almost_full = 1'b0;
     ooo_enable = $test$plusargs("ooo");
     tb_conn_model_pkg::ooo_enable = ooo_enable;

@@ -11,7 +11,8 @@ package tb_conn_model_pkg;
     SRC_CMD,
     SRC_GRANT,
     SRC_TIMER,
-    SRC_ERROR
+    SRC_ERROR,
+    SRC_SENT
   } source_e;
 
   typedef struct {
@@ -22,6 +23,7 @@ package tb_conn_model_pkg;
     grant_req_t     grant;
     rtx_event_t     timer;
     conn_tx_error_t tx_error;
+    flt_tso_pkg::tso_sent_t sent;
     logic [31:0]    tick;
   } request_t;
 
@@ -53,6 +55,7 @@ package tb_conn_model_pkg;
     bit              dupack;
     bit              fast_retx;
     bit              timeout;
+    bit              dack_fire;
     bit              challenge;
     bit              challenge_drop;
   } expect_t;
@@ -194,6 +197,7 @@ package tb_conn_model_pkg;
     send_state_t f;
     f.snd_una = s.snd_una;
     f.snd_nxt = s.snd_nxt;
+    f.snd_max = s.snd_max;
     f.snd_wnd = s.snd_wnd;
     f.send_tail = s.send_tail;
     f.recover = s.recover;
@@ -211,14 +215,15 @@ package tb_conn_model_pkg;
   function automatic tb_conn_send_model_pkg::send_result_t send_rules(
       ref expect_t e, ref conn_state_t n, input conn_state_t s, input send_op_e op,
       input seq_t ack = '0, input logic [15:0] window = '0, input bit plain = 0,
-      input seq_t tail = '0, input int unsigned budget = 0);
+      input seq_t tail = '0, input int unsigned budget = 0, input seq_t sent_end = '0);
     tb_conn_send_model_pkg::send_event_t  se;
     tb_conn_send_model_pkg::send_result_t sr;
-    se = '{op: op, ack: ack, window: window, plain: plain, tail: tail, budget: budget,
-           probe_new: s.flags.probe_new};
+    se = '{op: op, ack: ack, window: window, plain: plain, tail: tail, sent_end: sent_end,
+           budget: budget, probe_new: s.flags.probe_new};
     sr = tb_conn_send_model_pkg::apply(send_of(s), se);
     n.snd_una = sr.state.snd_una;
     n.snd_nxt = sr.state.snd_nxt;
+    n.snd_max = sr.state.snd_max;
     n.snd_wnd = sr.state.snd_wnd;
     n.send_tail = sr.state.send_tail;
     n.recover = sr.state.recover;
@@ -340,7 +345,8 @@ package tb_conn_model_pkg;
     right_trim = in_order && seq_match && seq_before(s.rcv_limit, end_seq);
     rst_in_window = !wnd_zero && seq_before(s.rcv_nxt, seq) && seq_before(seq, s.rcv_limit);
     max_window = 32'(s.expected_word[15:0]) << s.snd_wscale;
-    ack_in_range = (!seq_before(s.snd_nxt, ack) || !seq_before(s.recover, ack)) &&
+    ack_in_range = (!seq_before(s.snd_nxt, ack) || !seq_before(s.recover, ack) ||
+        !seq_before(s.snd_max, ack)) &&
         !seq_before(ack, s.snd_una - max_window);
     fin_data = flags[TcpFin] && in_order && !right_trim;
 
@@ -656,6 +662,19 @@ package tb_conn_model_pkg;
     else if (!s.flags.tx_paused && r.timer.expired[TimerPersist])
       void'(send_rules(e, n, s, SEND_PERSIST));
     if (r.timer.expired[TimerDack]) n.flags.dack_armed = 0;
+    // A delayed ACK is owed while rcv_nxt is ahead of the last immediate ACK number
+    e.dack_fire = r.timer.expired[TimerDack] && s.rcv_nxt != s.last_ack;
+  endfunction
+
+  // A segment handed to egress
+  function automatic void sent(ref expect_t e, ref conn_state_t n, input conn_state_t s,
+                               input request_t r, input bit dropped);
+    bit taken;
+    taken = !dropped && s.flags.installed && s.gen == r.sent.conn.gen;
+    e.quar_drop = dropped;
+    e.stale = !dropped && !taken;
+    if (!taken) return;
+    void'(send_rules(e, n, s, SEND_SENT, '0, '0, 0, '0, 0, r.sent.seq_end));
   endfunction
 
   // A send-ring read error stops the connection at the first byte not sent
@@ -692,6 +711,7 @@ package tb_conn_model_pkg;
           n.rcv_nxt = b.rcv_nxt;
           n.snd_una = b.snd_una;
           n.snd_nxt = b.snd_nxt;
+          n.snd_max = b.snd_nxt;
           n.snd_wnd = b.snd_wnd;
           n.expected_word = {16'(b.rcv_nxt - 1), 16'(b.snd_wnd >> b.snd_wscale)};
           n.ts_recent = b.ts_recent;
@@ -729,6 +749,8 @@ package tb_conn_model_pkg;
       void'(islands(int'(m.id), '{gen: s.gen, id: m.id}, flt_ooo_pkg::ACT_CLEAR, s.rcv_nxt, '0, 0,
                     0, 0));
     end
+    // A retrieve writes back the end of the bytes sent, because the grants beyond it are cancelled
+    s.snd_nxt = s.snd_max;
     e.rsp_valid = 1;
     e.rsp = '{
         op: m.op,
@@ -758,6 +780,7 @@ package tb_conn_model_pkg;
       SRC_GRANT: id = int'(r.grant.conn);
       SRC_TIMER: id = int'(r.timer.conn.id);
       SRC_ERROR: id = int'(r.tx_error.conn.id);
+      SRC_SENT: id = int'(r.sent.conn.id);
       default: id = int'(r.cmd.id);
     endcase
     s = read_state(id);
@@ -775,6 +798,7 @@ package tb_conn_model_pkg;
       SRC_GRANT: grant(e, n, s, r, quar || bad);
       SRC_TIMER: timer(e, n, s, r, quar || bad);
       SRC_ERROR: tx_error(e, n, s, r, quar || bad);
+      SRC_SENT: sent(e, n, s, r, quar || bad);
       default: command(e, n, s, r, quar, bad);
     endcase
     finish_send(e, n, id);

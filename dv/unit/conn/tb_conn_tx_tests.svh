@@ -48,6 +48,17 @@
     outstanding[id]++;
   endtask
 
+  // Segmentation hands a segment ending at seq_end to the egress
+  task automatic send_sent(int id, seq_t seq_end, int gen_delta = 0);
+    sent_queue.push_back('{
+        conn: '{gen: gen_t'(read_state(id).gen + gen_delta), id: conn_id_t'(id)},
+        seq: seq_end - 32'(TxMss),
+        seq_end: seq_end,
+        retransmit: 1'b0
+    });
+    outstanding[id]++;
+  endtask
+
   // Pure ACK with its own window, and SACK blocks when asked
   task automatic send_window_ack(int id, seq_t ack, int window, int sack_count = 0);
     commit_event_t c;
@@ -93,6 +104,7 @@
     localparam int D = 20;  // delayed ACK
     localparam int W = 22;  // window update
     localparam int S = 24;  // timestamp sample and SACK blocks
+    localparam int X = 26;  // timer from the segments sent, and a retrieve with grants not sent
     int fast_before;
     int requests;
     int others[6];
@@ -113,12 +125,14 @@
     send_grant(T, 0);
     wait_idle();
     expect_grant("tail-limited grant", 4000, 5000);
+    send_sent(T, 9000);
     send_other(EV_SEND_TAIL, T, 30000);
     wait_idle();
     if (seen_wakes.size() != 2) fail("doorbell did not wake");
     send_grant(T, 0);
     wait_idle();
     expect_grant("cwnd-limited grant", 2000, 9000);
+    send_sent(T, 11000);
 
     // Two duplicates wake and lend two segments, the third enters recovery
     send_pure_ack(T, 0);
@@ -129,6 +143,7 @@
     send_grant(T, 0);
     wait_idle();
     expect_grant("limited transmit", 2000, 11000);
+    send_sent(T, 13000);
     fast_before = tx_fast_retx;
     send_pure_ack(T, 0);
     wait_idle();
@@ -217,11 +232,18 @@
     send_data(D, 100);
     wait_idle();
     if (requests_of(D) != requests + 1) fail("delayed ACK after an immediate one armed the timer again");
+    requests = dack_fires;
     send_timer(D, 3'b010);
     wait_idle();
+    if (dack_fires != requests + 1) fail("delayed-ACK firing with an ACK owed released nothing");
+    send_data(D, 100, 1);
+    send_timer(D, 3'b010);
+    wait_idle();
+    if (dack_fires != requests + 1) fail("delayed-ACK firing after an immediate ACK asked for a release");
+    requests = requests_of(D);
     send_data(D, 100);
     wait_idle();
-    if (requests_of(D) != requests + 2) fail("delayed-ACK firing did not clear the armed bit");
+    if (requests_of(D) != requests + 1) fail("delayed-ACK firing did not clear the armed bit");
 
     // A window update is taken, and later data with that window is predicted
     install_tx(W, 1000, 1000, 1000, 20000, 10000, 64000);
@@ -248,6 +270,39 @@
     send_data(W, 10);
     send_data(D, 10);
     wait_idle();
+
+    // The RTO starts with the first segment sent, an ACK of every byte sent stops it, and a retrieve
+    // writes back the end of the last segment sent, not of the grants
+    install_tx(X, 1000, 1000, 100000, 60000, 8000, 64000);
+    wait_idle();
+    requests = requests_of(X);
+    send_grant(X, 0);
+    wait_idle();
+    expect_grant("grant of eight segments", 8000, 1000);
+    if (seen_rtx[$].timer_op[flt_rtx_pkg::TimerRto] != flt_rtx_pkg::TOP_KEEP)
+      fail("a grant touched the RTO");
+    send_sent(X, 2000);
+    wait_idle();
+    if (requests_of(X) != requests + 2 ||
+        seen_rtx[$].timer_op[flt_rtx_pkg::TimerRto] != flt_rtx_pkg::TOP_ARM)
+      fail("first segment sent did not arm the RTO");
+    send_sent(X, 3000);
+    send_sent(X, 4000);
+    wait_idle();
+    if (requests_of(X) != requests + 2) fail("segments sent behind the first one touched the RTO");
+    send_window_ack(X, 4000, 60000);
+    wait_idle();
+    if (seen_rtx[$].timer_op[flt_rtx_pkg::TimerRto] != flt_rtx_pkg::TOP_CANCEL)
+      fail("ACK of every byte sent did not stop the RTO");
+    send_sent(X, 5000);
+    send_sent(X, 6000, 1);
+    wait_idle();
+    send_cmd(CMD_RETRIEVE, X);
+    wait_idle();
+    retrieved = last_retrieved();
+    if (retrieved.snd_nxt != 32'd5000 || retrieved.snd_una != 32'd4000)
+      fail($sformatf("retrieve: snd_una %0d snd_nxt %0d, worked by hand 4000 and 5000",
+                     retrieved.snd_una, retrieved.snd_nxt));
 
     // Every connection is read back through the model
     send_cmd(CMD_RETRIEVE, R);
@@ -316,9 +371,16 @@
           send_window_ack(id, s.snd_una + $urandom_range(0, flight), $urandom_range(5) == 0 ?
             $urandom_range(0, 40000) : int'(peers[id].window), $urandom_range(3) == 0 ? 2 : 0);
         end
-      end else if (pick < 70) begin
+      end else if (pick < 62) begin
         send_grant(id, $urandom_range(4) == 0, $urandom_range(3) == 0 ? 65536 :
                    $urandom_range(1, 65536));
+      end else if (pick < 70) begin
+        // a segment up to snd_nxt, a resend, or a stale record
+        seq_t seq_end;
+        if ($signed(s.snd_nxt - s.snd_max) > 0 && $urandom_range(2) != 0)
+          seq_end = s.snd_max + $urandom_range(1, s.snd_nxt - s.snd_max);
+        else seq_end = s.snd_una + $urandom_range(0, 3000) - 500;
+        send_sent(id, seq_end, $urandom_range(19) == 0);
       end else if (pick < 80) begin
         send_other(EV_SEND_TAIL, id, s.send_tail + $urandom_range(0, 100000) - 2000);
       end else if (pick < 92) begin

@@ -1,3 +1,4 @@
+rtl/tso/flt_tso_pkg.sv
 rtl/buf/flt_bufmgr_ext_pkg.sv
 -f rtl/conn/flt_conn.f
 dv/model/flt_ref_pkg.sv

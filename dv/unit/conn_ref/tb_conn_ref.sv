@@ -147,7 +147,7 @@ module tb_conn_ref;
 
   // MODEL
   // The shared receive model with the send fields through the model of the send-side note,
-  // the delayed-ACK bit, cwnd and ssthresh held in 24 bits and recover set at install. The
+  // the delayed-ACK bit, cwnd and ssthresh held in 24 bits, recover and snd_max set at install. The
   // out-of-order store is off in this bench.
   class conn_spec_model extends conn_model;
 
@@ -186,6 +186,7 @@ module tb_conn_ref;
       else if (!seq_before(tcp.ack, s.snd_una)) window_refused++;
       f.snd_una = s.snd_una;
       f.snd_nxt = s.snd_nxt;
+      f.snd_max = s.snd_max;
       f.snd_wnd = s.snd_wnd;
       f.send_tail = s.send_tail;
       f.recover = s.recover;
@@ -198,10 +199,11 @@ module tb_conn_ref;
       f.snd_wscale = s.snd_wscale;
       se = '{op: SEND_ACK, ack: tcp.ack, window: window,
              plain: ev.hdr.payload_len == 0 && !tcp.flags[TcpSyn] && !tcp.flags[TcpFin],
-             tail: '0, budget: 0, probe_new: s.flags.probe_new};
+             tail: '0, sent_end: '0, budget: 0, probe_new: s.flags.probe_new};
       sr = tb_conn_send_model_pkg::apply(f, se);
       state[id].snd_una = sr.state.snd_una;
       state[id].snd_nxt = sr.state.snd_nxt;
+      state[id].snd_max = sr.state.snd_max;
       state[id].snd_wnd = sr.state.snd_wnd;
       state[id].send_tail = sr.state.send_tail;
       state[id].recover = sr.state.recover;
@@ -262,8 +264,11 @@ module tb_conn_ref;
         state[cmd.id].cwnd = saturated(cmd.block.cwnd);
         state[cmd.id].ssthresh = saturated(cmd.block.ssthresh);
         state[cmd.id].recover = cmd.block.snd_una - 32'd1;
+        state[cmd.id].snd_max = cmd.block.snd_nxt;
         e.rsp.state = state[cmd.id];
       end
+      // A retrieve writes back the end of the bytes sent, as no segment is sent in this bench
+      if (cmd.op == CMD_RETRIEVE) e.rsp.state.snd_nxt = e.rsp.state.snd_max;
       return e;
     endfunction
 

@@ -28,6 +28,7 @@ module tb_conn_send;
   logic [15:0] window;
   logic        plain;
   seq_t        tail;
+  seq_t        sent_end;
   logic [16:0] budget;
   send_state_t state_in;
   send_state_t state_out;
@@ -52,6 +53,7 @@ module tb_conn_send;
       .window_i     (window),
       .plain_i       (plain),
       .tail_i       (tail),
+      .sent_end_i   (sent_end),
       .budget_i     (budget),
       .state_i      (state_in),
       .state_o      (state_out),
@@ -79,8 +81,8 @@ module tb_conn_send;
 
   function automatic string show(send_state_t s);
     return $sformatf(
-        "una %h nxt %h wnd %0d tail %h recover %h cwnd %0d ssthresh %0d counted %0d dup %0d rec %0d mss %0d",
-        s.snd_una, s.snd_nxt, s.snd_wnd, s.send_tail, s.recover, s.cwnd, s.ssthresh, s.bytes_acked,
+        "una %h nxt %h max %h wnd %0d tail %h recover %h cwnd %0d ssthresh %0d counted %0d dup %0d rec %0d mss %0d",
+        s.snd_una, s.snd_nxt, s.snd_max, s.snd_wnd, s.send_tail, s.recover, s.cwnd, s.ssthresh, s.bytes_acked,
         s.dupacks, s.in_recovery, s.mss);
   endfunction
 
@@ -92,6 +94,7 @@ module tb_conn_send;
     checks++;
     if (state_out.snd_una != x.state.snd_una) fail($sformatf("snd_una %h, expected %h (%s)", state_out.snd_una, x.state.snd_una, where));
     if (state_out.snd_nxt != x.state.snd_nxt) fail($sformatf("snd_nxt %h, expected %h (%s)", state_out.snd_nxt, x.state.snd_nxt, where));
+    if (state_out.snd_max != x.state.snd_max) fail($sformatf("snd_max %h, expected %h (%s)", state_out.snd_max, x.state.snd_max, where));
     if (state_out.snd_wnd != x.state.snd_wnd) fail($sformatf("snd_wnd %0d, expected %0d (%s)", state_out.snd_wnd, x.state.snd_wnd, where));
     if (state_out.send_tail != x.state.send_tail) fail($sformatf("send_tail %h, expected %h (%s)", state_out.send_tail, x.state.send_tail, where));
     if (state_out.recover != x.state.recover) fail($sformatf("recover %h, expected %h (%s)", state_out.recover, x.state.recover, where));
@@ -122,6 +125,7 @@ module tb_conn_send;
     window         = e.window;
     plain           = e.plain;
     tail           = e.tail;
+    sent_end       = e.sent_end;
     budget         = 17'(e.budget);
     state_in       = current;
     e.probe_new    = current_probe;
@@ -149,7 +153,16 @@ module tb_conn_send;
     e.window = 16'(window_value);
     e.plain = plain_value;
     e.tail = tail_value;
+    e.sent_end = '0;
     e.budget = budget_value;
+    return e;
+  endfunction
+
+  // Segmentation hands a segment ending at end_value to the egress
+  function automatic send_event_t sent(seq_t end_value);
+    send_event_t e;
+    e = ev(SEND_SENT);
+    e.sent_end = end_value;
     return e;
   endfunction
 
@@ -171,6 +184,7 @@ module tb_conn_send;
     s = '0;
     s.snd_una = una;
     s.snd_nxt = nxt;
+    s.snd_max = nxt;
     s.send_tail = tail_value;
     s.snd_wnd = window_bytes;
     s.recover = una;
@@ -232,9 +246,14 @@ module tb_conn_send;
     step(ev(SEND_GRANT));
     expect_value("cwnd-limited grant of eight segments", expected.bytes, 11680);
     expect_flag("cwnd room for more segments stays", expected.more, 1);
-    expect_flag("first grant arms the RTO", expected.rtx.timer_op[TimerRto] == TOP_ARM, 1);
+    expect_flag("a grant leaves the RTO alone", expected.rtx.timer_op[TimerRto] == TOP_KEEP, 1);
     expect_flag("first grant is timed", expected.rtx.time_valid, 1);
     expect_value("timed end", expected.rtx.time_end, 11680);
+    step(sent(1460));
+    expect_flag("first segment sent arms the RTO", expected.rtx.timer_op[TimerRto] == TOP_ARM, 1);
+    expect_value("highest byte sent", current.snd_max, 1460);
+    step(sent(2920));
+    expect_flag("second segment finds the RTO running", expected.rtx_valid, 0);
     step(ev(SEND_GRANT));
     expect_value("cwnd-limited grant of four segments", expected.bytes, 5840);
     expect_flag("room for one more segment stays", expected.more, 1);
@@ -292,7 +311,7 @@ module tb_conn_send;
     expect_flag("retransmission requested", expected.wake_retx, 1);
     expect_value("ssthresh is half the flight", current.ssthresh, 10000);
     expect_value("cwnd is ssthresh plus three segments", current.cwnd, 13000);
-    expect_value("recover is snd_nxt", current.recover, 30000);
+    expect_value("recover is the highest byte sent", current.recover, 30000);
     step(ev(SEND_ACK, 10000, 60000));
     expect_value("inflation", current.cwnd, 14000);
     step(ev(SEND_RETX));
@@ -310,6 +329,62 @@ module tb_conn_send;
     expect_flag("full ACK leaves recovery", current.in_recovery, 0);
     expect_value("full ACK cwnd", current.cwnd, 2000);
     expect_flag("full ACK cancels", expected.rtx.timer_op[TimerRto] == TOP_CANCEL, 1);
+    settle();
+
+    // Recovery that begins while grants run ahead of the bytes sent: recover is the highest byte sent
+    // (RFC 6582 section 3.2 step 2), so the ACK of the resend and every later one are full ACKs
+    current = base_state(4380, 68132, 116800, 262144, 58400, 65535, 1460);
+    current.snd_wscale = 4'd3;
+    current.snd_max = 8760;
+    current.recover = 4379;
+    step(ev(SEND_ACK, 4380, 32768, 1'b1));
+    step(sent(10220));
+    step(ev(SEND_ACK, 4380, 32768, 1'b1));
+    step(sent(11680));
+    step(ev(SEND_ACK, 4380, 32768, 1'b1));
+    expect_flag("third duplicate enters recovery", current.in_recovery, 1);
+    expect_value("recover at the highest byte sent", current.recover, 11680);
+    step(ev(SEND_RETX));
+    expect_value("resend of the lost segment", expected.seq, 4380);
+    step(sent(5840));
+    expect_value("a resend leaves snd_max", current.snd_max, 11680);
+    step(sent(13140));
+    step(sent(14600));
+    step(ev(SEND_ACK, 14600, 32768, 1'b1));
+    expect_flag("ACK of the resend ends recovery", current.in_recovery, 0);
+    expect_flag("no resend after a full ACK", expected.wake_retx, 0);
+    expect_flag("all sent bytes acknowledged, RTO off", expected.rtx.timer_op[TimerRto] == TOP_CANCEL, 1);
+    step(sent(16060));
+    expect_flag("next segment sent restarts the RTO", expected.rtx.timer_op[TimerRto] == TOP_ARM, 1);
+    step(sent(17520));
+    step(ev(SEND_ACK, 16060, 32768, 1'b1));
+    expect_flag("new ACK below snd_max, no resend", expected.wake_retx, 0);
+    expect_flag("new ACK restarts the RTO", expected.rtx.timer_op[TimerRto] == TOP_ARM, 1);
+    settle();
+
+    // The RTO runs from the first segment sent (RFC 6298 rules 5.1 to 5.3), not from the grant
+    current = base_state(0, 0, 100000, 60000, 40000, 65535, 4000);
+    step(ev(SEND_GRANT));
+    expect_value("grant of eight segments", expected.bytes, 32000);
+    expect_flag("grant does not arm", expected.rtx.timer_op[TimerRto] == TOP_KEEP, 1);
+    step(sent(4000));
+    expect_flag("first segment arms", expected.rtx.timer_op[TimerRto] == TOP_ARM, 1);
+    step(sent(8000));
+    expect_flag("timer already running", expected.rtx.timer_op[TimerRto] == TOP_KEEP, 1);
+    step(ev(SEND_ACK, 4000, 60000, 1'b1));
+    expect_flag("ACK of new data restarts", expected.rtx.timer_op[TimerRto] == TOP_ARM, 1);
+    step(ev(SEND_ACK, 8000, 60000, 1'b1));
+    expect_flag("ACK of every byte sent stops the timer", expected.rtx.timer_op[TimerRto] == TOP_CANCEL, 1);
+    step(sent(12000));
+    expect_flag("next segment sent starts it again", expected.rtx.timer_op[TimerRto] == TOP_ARM, 1);
+    step(sent(7000));
+    expect_flag("a record below snd_una changes nothing", expected.rtx_valid, 0);
+    step(ev(SEND_RTO));
+    expect_value("go-back", current.snd_nxt, 8000);
+    expect_value("recover at the highest byte sent", current.recover, 12000);
+    step(ev(SEND_ACK, 12000, 60000, 1'b1));
+    expect_value("ACK of bytes sent before the go-back", current.snd_nxt, 12000);
+    expect_flag("nothing sent is left, RTO off", expected.rtx.timer_op[TimerRto] == TOP_CANCEL, 1);
     settle();
 
     // A third duplicate that does not cover recover (RFC 6582 step 2)
@@ -419,6 +494,9 @@ module tb_conn_send;
     s.snd_una = wrap_near ? 32'hFFFF_FFFF - $urandom_range(0, 200000) : $urandom;
     flight = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 400000);
     s.snd_nxt = s.snd_una + flight;
+    // snd_max trails the grants, or after a go-back leads them
+    if ($urandom_range(0, 3) == 0) s.snd_max = s.snd_nxt + $urandom_range(0, 60000);
+    else s.snd_max = s.snd_una + $urandom_range(0, flight);
     s.send_tail = s.snd_nxt + ($urandom_range(0, 2) == 0 ? 0 : $urandom_range(1, 2000000));
     s.snd_wnd = 32'($urandom_range(0, 65535)) << s.snd_wscale;
     s.recover = s.snd_una - $urandom_range(0, 100000);
@@ -449,9 +527,19 @@ module tb_conn_send;
         e.ack = s.snd_una + $urandom_range(0, s.recover - s.snd_una);
       end
       e.plain = $urandom_range(0, 3) != 0;
-    end else if (pick < 75) begin
+    end else if (pick < 66) begin
       e.op = SEND_GRANT;
       e.budget = $urandom_range(0, 3) == 0 ? 65536 : $urandom_range(1, 65536);
+    end else if (pick < 75) begin
+      // a new segment up to snd_nxt, a resend below snd_max, or a record the ACKs already passed
+      e.op = SEND_SENT;
+      if (diff(s.snd_nxt, s.snd_max) > 0 && $urandom_range(0, 2) != 0) begin
+        e.sent_end = s.snd_max + $urandom_range(1, s.snd_nxt - s.snd_max);
+      end else if ($urandom_range(0, 4) == 0) begin
+        e.sent_end = s.snd_una - $urandom_range(0, 3000);
+      end else begin
+        e.sent_end = s.snd_una + $urandom_range(1, 10000);
+      end
     end else if (pick < 82) begin
       e.op = SEND_RETX;
     end else if (pick < 90) begin
@@ -538,6 +626,7 @@ module tb_conn_send;
       current.dupacks = 2'($urandom_range(0, 3));
       current.in_recovery = 1'($urandom_range(0, 1));
       current.recover = current.snd_una + $urandom_range(0, 800000) - 400000;
+      current.snd_max = current.snd_una + $urandom_range(0, 800000) - 400000;
       current.cwnd = 24'($urandom);
       current.ssthresh = 24'($urandom);
       current.bytes_acked = 24'($urandom);
@@ -580,6 +669,7 @@ module tb_conn_send;
     window   = '0;
     plain     = 1'b0;
     tail     = '0;
+    sent_end = '0;
     budget   = 17'd1;
     state_in = '0;
     probe_in = 1'b0;

@@ -12,6 +12,7 @@ package tb_conn_send_model_pkg;
     bit [15:0]   window;
     bit          plain;
     bit [31:0]   tail;
+    bit [31:0]   sent_end;   // sequence after a segment sent
     int unsigned budget;
     bit          probe_new;  // flag from the state: the last probe sent a new byte
   } send_event_t;
@@ -88,6 +89,7 @@ package tb_conn_send_model_pkg;
           if (acked > 0) begin
             r.state.snd_una = e.ack;
             if (diff(e.ack, s.snd_nxt) > 0) r.state.snd_nxt = e.ack;
+            if (diff(e.ack, s.snd_max) > 0) r.state.snd_max = e.ack;
             r.rtx.ack_valid = 1'b1;
             r.rtx.ack = e.ack;
             r.wake_new = s.send_tail != r.state.snd_nxt;
@@ -136,7 +138,8 @@ package tb_conn_send_model_pkg;
               r.state.dupacks = s.dupacks == 3 ? 2'd3 : s.dupacks + 2'd1;
               if (s.dupacks == 2 && diff(s.snd_una, s.recover) > 0) begin
                 r.state.in_recovery = 1'b1;
-                r.state.recover = s.snd_nxt;
+                // RFC 6582 section 3.2 step 2: the highest sequence number transmitted
+                r.state.recover = s.snd_max;
                 r.state.ssthresh = clip(cut);
                 r.state.cwnd = clip(cut + 3 * mss);
                 r.state.bytes_acked = 0;
@@ -155,6 +158,7 @@ package tb_conn_send_model_pkg;
           if (!persist_after) r.probe_new = 1'b0;
           if (e.probe_new && persist_before && !persist_after && diff(e.ack, s.snd_nxt) < 0) begin
             r.state.snd_nxt = e.ack;
+            r.state.snd_max = e.ack;
             r.wake_new = 1'b1;
           end
 
@@ -163,9 +167,10 @@ package tb_conn_send_model_pkg;
             r.rtx.timer_op[TimerRto] = TOP_CANCEL;
           end else if (persist_before && !persist_after) begin
             r.rtx.timer_op[TimerPersist] = TOP_CANCEL;
-            r.rtx.timer_op[TimerRto] = r.state.snd_nxt != r.state.snd_una ? TOP_ARM : TOP_CANCEL;
+            // The RTO runs only for bytes already sent (RFC 6298 rules 5.1 and 5.2)
+            r.rtx.timer_op[TimerRto] = diff(r.state.snd_max, r.state.snd_una) > 0 ? TOP_ARM : TOP_CANCEL;
           end else if (!persist_after && acked > 0) begin
-            if (diff(e.ack, s.snd_nxt) >= 0) r.rtx.timer_op[TimerRto] = TOP_CANCEL;
+            if (diff(e.ack, s.snd_max) >= 0) r.rtx.timer_op[TimerRto] = TOP_CANCEL;
             else if (!s.in_recovery || full || s.dupacks == 3) r.rtx.timer_op[TimerRto] = TOP_ARM;
           end
         end
@@ -204,7 +209,6 @@ package tb_conn_send_model_pkg;
           r.rtx.time_valid = !resend;
           r.rtx.time_end = r.state.snd_nxt;
           r.rtx.retransmit = resend;
-          if (flight == 0) r.rtx.timer_op[TimerRto] = TOP_ARM;
         end
       end
 
@@ -246,12 +250,23 @@ package tb_conn_send_model_pkg;
           r.state.snd_nxt = s.snd_una;
           r.state.in_recovery = 1'b0;
           r.state.dupacks = 0;
-          if (diff(s.snd_nxt, s.recover) >= 0) r.state.recover = s.snd_nxt;
+          // RFC 6582 section 4: recover is the highest sequence number transmitted
+          if (diff(s.snd_max, s.recover) >= 0) r.state.recover = s.snd_max;
           r.rtx.backoff = 1'b1;
           r.rtx.retransmit = 1'b1;
           r.rtx.timer_op[TimerRto] = TOP_ARM;
           r.wake_new = 1'b1;
           r.timeout = 1'b1;
+        end
+      end
+
+      SEND_SENT: begin
+        // RFC 6298 rule 5.1: start the timer unless sent data already waits for an ACK, and leave a
+        // zero window to the persist timer
+        if (diff(e.sent_end, s.snd_max) > 0) r.state.snd_max = e.sent_end;
+        if (diff(e.sent_end, s.snd_una) > 0 && diff(s.snd_max, s.snd_una) <= 0 &&
+            !(s.snd_wnd == 0 && s.send_tail != s.snd_una)) begin
+          r.rtx.timer_op[TimerRto] = TOP_ARM;
         end
       end
 

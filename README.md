@@ -294,8 +294,11 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   a cycle later. The scheduler takes no pick in a cycle that takes a wake or an answer (its tables are
   single-port), so a request leaves every 4 cycles while inputs arrive every other cycle. ACKs of new data
   and ACKs with SACK blocks still make one `flt_rtx` request each, which can hold the pipeline for a
-  connection sending segments below about 300 bytes at 100 Gb/s. The delayed-ACK timer releases no ACK
-  (placement's sweep does), so a lost firing only leaves the armed bit set.
+  connection sending segments below about 300 bytes at 100 Gb/s. A RETRIEVE writes back snd_nxt as the end
+  of the bytes sent when the connection pipeline took it, so a segment that segmentation had already decided
+  to send and that leaves after that is sent again after a new install. A delayed-ACK firing that finds
+  placement's four-place firing queue full leaves its ACK to the sweep, and one that finds its ACK already
+  released lets the connection's next delayed ACK leave as soon as it is confirmed.
 - Per-connection counters rely on pipeline events and segment starts each coming at least two cycles apart
   (an assertion fires first). The top-level runs check counter 1 as the new in-order bytes only, as
   doc/ctrl.rst defines it.

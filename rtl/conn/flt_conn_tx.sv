@@ -80,11 +80,11 @@ module flt_conn_tx (
         if (!check_state_i.flags.tx_paused) op = check_event_i.retx ? SEND_RETX : SEND_GRANT;
       end
       EV_TIMER: begin
-        if (check_event_i.sent) op = SEND_SENT;
-        else if (!check_event_i.tx_error && !check_state_i.flags.tx_paused) begin
+        if (!check_event_i.tx_error && !check_state_i.flags.tx_paused) begin
           if (check_event_i.expired[TimerRto]) op = SEND_RTO;
           else if (check_event_i.expired[TimerPersist]) op = SEND_PERSIST;
         end
+        if (check_event_i.sent) op = SEND_SENT;
       end
       EV_SEND_TAIL: op = SEND_TAIL;
       default: ;

@@ -741,7 +741,8 @@ Connection block
      - confirmed receive sequence written by RETRIEVE
 
 RETRIEVE writes bytes 72 to 107, 120, 140 to 147 and 192 to 199. The other bytes keep what the host wrote,
-so IRS and ISS read back as installed. The engine does not keep them, because it never needs them after INSTALL.
+so IRS and ISS read back as installed. The snd_nxt written is the sequence number after the highest byte
+sent when the command reached the connection state, because grants not yet sent are cancelled. The engine does not keep them, because it never needs them after INSTALL.
 
 Byte rings
 ~~~~~~~~~~

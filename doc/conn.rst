@@ -1480,7 +1480,9 @@ path adds to the check stage a window-field select behind the SND.WL1
 compare and the 16-bit shift of ``snd_wnd``, in front of the send rules' own
 window compares, and a three-operand add for the RFC 5961 ACK floor. The send side adds the
 selection of the send fields by the outcome after ``flt_conn_send``'s own
-update stage, and the delayed-ACK operation after the ACK request.
+update stage, and the delayed-ACK operation after the ACK request. The
+segments sent add a third compare, with ``snd_max``, to the ACK range test
+and five subtractions beside the others in the send rules' check stage.
 
 Limits
 ------

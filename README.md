@@ -77,8 +77,11 @@ write responses, reported in receive completions and acknowledged on the wire.
   Commits wait for room in placement's walk queue. A reassembled TCP datagram of an installed connection is
   decided in one slot and handed to placement as its buffer chain when it holds the next bytes of the
   stream; otherwise it is rejected and the peer resends. The delayed-ACK timer is armed at most once per
-  `DACK_TICKS` and never cancelled, so small segments on one connection keep line rate. The state keeps a 24-bit count of acknowledged
-  bytes for congestion avoidance, and RETRIEVE leaves IRS and ISS as the host installed them.
+  `DACK_TICKS` and never cancelled, so small segments on one connection keep line rate, and its firing
+  releases the delayed ACK in placement's ACK gate. The state keeps a 24-bit count of acknowledged
+  bytes for congestion avoidance and the end of the highest byte sent, which segmentation reports for every
+  segment and which sets `recover`, starts the RTO and is written back as snd_nxt by RETRIEVE. RETRIEVE
+  leaves IRS and ISS as the host installed them.
 - Receive slow path in the pipeline, one pass per segment whatever its outcome: the RFC 9293 acceptability
   test with trims at both edges, the peer window by the SND.WL1 rule, data with a new acknowledgement in one
   pass, the RFC 5961 ACK range, RST and SYN checks with challenge ACKs limited by `CHALLENGE_LIMIT` and

@@ -1037,7 +1037,7 @@ ACK requests). Only a delayed request leaves ``rcv_nxt`` ahead of
 in the gate. The gate then releases it at the later of the pulse and its
 confirmation (see the note on placement), so a delayed ACK leaves within
 ``DACK_TICKS`` plus one tick of the first delayed request after the bit was
-clear. A later delayed request rides on the running timer and leaves
+clear, or at its confirmation if that comes later. A later delayed request rides on the running timer and leaves
 earlier. The gate's sweep still releases a delayed ACK that no firing
 reaches. A firing after an immediate ACK finds nothing owed and sends no
 pulse. The pulse can still find the ACK already released by the sweep or by

@@ -77,8 +77,11 @@ write responses, reported in receive completions and acknowledged on the wire.
   Commits wait for room in placement's walk queue. A reassembled TCP datagram of an installed connection is
   decided in one slot and handed to placement as its buffer chain when it holds the next bytes of the
   stream; otherwise it is rejected and the peer resends. The delayed-ACK timer is armed at most once per
-  `DACK_TICKS` and never cancelled, so small segments on one connection keep line rate. The state keeps a 24-bit count of acknowledged
-  bytes for congestion avoidance, and RETRIEVE leaves IRS and ISS as the host installed them.
+  `DACK_TICKS` and never cancelled, so small segments on one connection keep line rate, and its firing
+  releases the delayed ACK in placement's ACK gate. The state keeps a 24-bit count of acknowledged
+  bytes for congestion avoidance and the end of the highest byte sent, which segmentation reports for every
+  segment and which sets `recover`, starts the RTO and is written back as snd_nxt by RETRIEVE. RETRIEVE
+  leaves IRS and ISS as the host installed them.
 - Receive slow path in the pipeline, one pass per segment whatever its outcome: the RFC 9293 acceptability
   test with trims at both edges, the peer window by the SND.WL1 rule, data with a new acknowledgement in one
   pass, the RFC 5961 ACK range, RST and SYN checks with challenge ACKs limited by `CHALLENGE_LIMIT` and
@@ -303,8 +306,11 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   a cycle later. The scheduler takes no pick in a cycle that takes a wake or an answer (its tables are
   single-port), so a request leaves every 4 cycles while inputs arrive every other cycle. ACKs of new data
   and ACKs with SACK blocks still make one `flt_rtx` request each, which can hold the pipeline for a
-  connection sending segments below about 300 bytes at 100 Gb/s. The delayed-ACK timer releases no ACK
-  (placement's sweep does), so a lost firing only leaves the armed bit set.
+  connection sending segments below about 300 bytes at 100 Gb/s. A RETRIEVE writes back snd_nxt as the end
+  of the bytes sent when the connection pipeline took it, so a segment that segmentation had already decided
+  to send and that leaves after that is sent again after a new install. A delayed-ACK firing that finds
+  placement's four-place firing queue full leaves its ACK to the sweep, and one that finds its ACK already
+  released lets the connection's next delayed ACK leave as soon as it is confirmed.
 - Per-connection counters rely on pipeline events and segment starts each coming at least two cycles apart
   (an assertion fires first). The top-level runs check counter 1 as the new in-order bytes only, as
   doc/ctrl.rst defines it.

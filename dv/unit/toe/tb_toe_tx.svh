@@ -8,6 +8,7 @@
   localparam logic [15:0] RegSendTail = 16'h4000;
   localparam logic [15:0] RegRtoInitial = 16'h074;
   localparam logic [15:0] RegRtoMin = 16'h078;
+  localparam logic [15:0] RegRtoMax = 16'h07C;
   localparam host_addr_t  SendRingArea = 64'h0000_0030_0000_0000;
   localparam int unsigned TxFirstFrameCycles = 200_000;  // doorbell to first segment, before giving up
   localparam int unsigned TxWireOverhead = 20;           // preamble and inter-frame gap per frame
@@ -97,6 +98,23 @@
   counters_t                      tx_counter_base;
   real                            tx_ca_rounds = 0.0;          // round trips in congestion avoidance
   bit                             tx_counters_strict = 1'b1;  // counter differences fail the run
+
+  // Resends and ring reads against what the peer and the completions have acknowledged
+  bit                             tx_stale_check = 1'b0;      // no resend of bytes the peer acknowledged
+  bit                             tx_ring_check = 1'b0;       // no ring read below a reported snd_una
+  bit                             tx_timer_check = 1'b0;      // no timeout within RTO of the timer's start
+  longint                         tx_timer_floor = 0;         // cycles from that start to a timeout resend
+  longint unsigned                tx_new_ack_cycle[int unsigned];  // last ACK of new data released
+  longint                         tx_ack_offsets[int unsigned][$];  // ACKs of new data released, in order
+  longint unsigned                tx_ack_cycles[int unsigned][$];   // and their cycles
+  longint unsigned                tx_flight_cycle[int unsigned];   // first beat of a segment sent with nothing outstanding
+  longint                         tx_ring_beat[longint];      // stream offset held by each ring beat, by tx_key
+  int unsigned                    tx_stale_resends = 0;
+  int unsigned                    tx_stale_reads = 0;
+  int unsigned                    tx_early_timeouts = 0;
+  longint                         tx_rto_cycles_set = 0;
+  longint                         tx_race_cycles = 0;         // a resend may start this long after an ACK that covers it
+  int unsigned                    tx_raced = 0;
 
   function automatic bit tx_active();
     return transmit_on;
@@ -225,16 +243,20 @@
 
   // HOST SIDE
   // Writes stream bytes [posted, posted + bytes) into the send ring, beat by
-  // beat, and then the doorbell. Ring space is never reused, so a test posts
-  // at most one ring of data per connection.
-  task automatic tx_post(int unsigned number, longint bytes);
+  // beat, and then the doorbell. Without reuse ring space is never reused, so
+  // a test posts at most one ring of data per connection. With reuse the
+  // host may write over bytes below the snd_una of the last completion.
+  task automatic tx_post(int unsigned number, longint bytes, bit reuse = 1'b0);
     longint from;
     longint stop;
+    longint limit;
     from = tx_conns[number].posted;
     stop = from + bytes;
-    if (stop > tx_conns[number].ring_bytes) begin
-      tx_fail($sformatf("conn %0d: testbench posts %0d bytes into a ring of %0d", number, stop,
-                        tx_conns[number].ring_bytes));
+    limit = tx_conns[number].ring_bytes;
+    if (reuse && tx_reported.exists(number)) limit += tx_reported[number];
+    if (stop > limit) begin
+      tx_fail($sformatf("conn %0d: testbench posts %0d bytes into a ring of %0d with %0d reusable", number, stop,
+                        tx_conns[number].ring_bytes, limit - tx_conns[number].ring_bytes));
       return;
     end
     for (longint beat = from & ~longint'(31); beat < stop; beat += 32) begin
@@ -248,7 +270,9 @@
           strobes[i] = 1'b1;
         end
       end
-      host.memory.write_beat(tx_conns[number].ring_base + host_addr_t'(beat), data, strobes);
+      host.memory.write_beat(tx_conns[number].ring_base + host_addr_t'(beat % tx_conns[number].ring_bytes), data,
+                             strobes);
+      tx_ring_beat[tx_key(number, beat % tx_conns[number].ring_bytes)] = beat;
     end
     tx_conns[number].posted = stop;
     tx_models[number].tail(tx_seq(number, stop));
@@ -294,6 +318,31 @@
                             number, entry.flags, entry.confirmed, entry.digest[0], tx_reported[number], offset,
                             entry.snd_una));
         tx_reported[number] = offset;
+      end
+    end
+  end
+
+  // SEND-RING READS
+  // Every beat of a read must hold a stream byte at or above the snd_una that
+  // the host last saw in a completion, or share a beat with one.
+  always @(posedge clk) begin
+    if (transmit_on && tx_ring_check && arvalid && arready && host_addr_t'(araddr) >= SendRingArea) begin
+      int unsigned number;
+      number = int'((host_addr_t'(araddr) - SendRingArea) >> 24);
+      if (tx_conns.exists(number) && tx_reported.exists(number)) begin
+        for (int unsigned k = 0; k <= arlen; k++) begin
+          longint ring_offset;
+          ring_offset = longint'(host_addr_t'(araddr) - tx_conns[number].ring_base + 32 * k) %
+                        tx_conns[number].ring_bytes;
+          if (tx_ring_beat.exists(tx_key(number, ring_offset)) &&
+              tx_ring_beat[tx_key(number, ring_offset)] + 32 <= tx_reported[number]) begin
+            tx_stale_reads++;
+            tx_fail($sformatf("conn %0d: send-ring read of stream bytes [%0d, %0d) after a completion reported snd_una %0d",
+                              number, tx_ring_beat[tx_key(number, ring_offset)],
+                              tx_ring_beat[tx_key(number, ring_offset)] + 32, tx_reported[number]));
+            break;
+          end
+        end
       end
     end
   end
@@ -348,6 +397,13 @@
     if (result.retransmit) c.retransmits_due++;
     if (result.duplicate) c.duplicates_sent++;
     if (result.entered) c.recovery_cycle = cycle;
+    if (offset > c.acked) begin
+      tx_new_ack_cycle[number] = cycle;
+      if (tx_stale_check || tx_race_cycles != 0) begin
+        tx_ack_offsets[number].push_back(offset);
+        tx_ack_cycles[number].push_back(cycle);
+      end
+    end
     if (offset > c.acked) c.acked = offset;
     c.offered_edge = offset + (longint'(c.window_field) << 8);
     if (offset + (longint'(c.window_field) << 8) > c.right_edge)
@@ -446,6 +502,13 @@
     tx_flush_stash(number);
   endfunction
 
+  // Release cycle of the first ACK above offset, 0 for none
+  function automatic longint unsigned tx_ack_cycle_above(int unsigned number, longint offset);
+    if (!tx_ack_offsets.exists(number)) return 0;
+    foreach (tx_ack_offsets[number][i]) if (tx_ack_offsets[number][i] > offset) return tx_ack_cycles[number][i];
+    return 0;
+  endfunction
+
   // EGRESS CHECKS
   bit              tx_csum_watch[longint];
   logic [15:0]     tx_csum_seen[longint];
@@ -474,6 +537,7 @@
     again = offset < c.sent_end;
     push = parsed.h.flags == 8'h18;
     probe = length == 1 && offset == c.acked && c.right_edge <= c.acked;
+    if (!again && c.acked >= c.sent_end) tx_flight_cycle[number] = start;
 
     // sequence, size and flags
     if (offset < 0 || stop > c.posted)
@@ -573,6 +637,22 @@
       longint next;
       una = tx_offset(number, model.snd_una, c.acked);
       next = tx_offset(number, model.snd_nxt, c.sent_end);
+      if (tx_stale_check && offset < c.acked) begin
+        longint covered;
+        longint unsigned since;
+        covered = c.acked;
+        since = 0;
+        foreach (tx_ack_offsets[number][i]) begin
+          if (tx_ack_offsets[number][i] > offset) begin
+            covered = tx_ack_offsets[number][i];
+            since = cycle - tx_ack_cycles[number][i];
+            break;
+          end
+        end
+        tx_stale_resends++;
+        tx_fail($sformatf("conn %0d: segment [%0d, %0d) sent again %0d cycles after the peer acknowledged %0d",
+                          number, offset, stop, since, covered));
+      end
       c.retransmits++;
       tx_retx_log[number].push_back(offset);
       if (c.retransmits_due != 0) begin
@@ -587,7 +667,22 @@
         end
         if (offset != una)
           tx_fail($sformatf("conn %0d: retransmission at %0d, snd_una is %0d", number, offset, una));
+      end else if (tx_race_cycles != 0 && offset < una && tx_ack_cycle_above(number, offset) != 0 &&
+                   start < tx_ack_cycle_above(number, offset) + tx_race_cycles) begin
+        // A timeout resend that started while the ACK covering it was still on its way in
+        tx_raced++;
+        c.timeouts++;
       end else if (next == c.sent_end && offset == una && !probe) begin
+        if (tx_timer_check) begin
+          longint unsigned begun;
+          begun = tx_flight_cycle.exists(number) ? tx_flight_cycle[number] : 0;
+          if (tx_new_ack_cycle.exists(number) && tx_new_ack_cycle[number] > begun) begun = tx_new_ack_cycle[number];
+          if (longint'(start - begun) < tx_timer_floor) begin
+            tx_early_timeouts++;
+            tx_fail($sformatf("conn %0d: timeout resend at %0d leaves %0d cycles after the timer's start at cycle %0d, RTO %0d cycles",
+                              number, offset, start - begun, begun, tx_rto_cycles_set));
+          end
+        end
         void'(model.timeout());
         c.timeouts++;
         tx_rto_cycles = cycle - tx_last_ack_cycle;
@@ -654,7 +749,8 @@
   end
 
   // START, WAITS AND FINAL CHECKS
-  task automatic tx_start(string name, int unsigned tick_cycles = 533, int unsigned rto_ticks = 0);
+  task automatic tx_start(string name, int unsigned tick_cycles = 533, int unsigned rto_ticks = 0,
+                          int unsigned rto_max_ticks = 0);
     string path;
     transmit_on = 1'b1;
     set_rate(PortGbps);
@@ -679,6 +775,20 @@
     tx_retx_delay = -1;
     tx_retx_log.delete();
     tx_reported.delete();
+    tx_stale_check = 1'b0;
+    tx_ring_check = 1'b0;
+    tx_timer_check = 1'b0;
+    tx_new_ack_cycle.delete();
+    tx_ack_offsets.delete();
+    tx_ack_cycles.delete();
+    tx_flight_cycle.delete();
+    tx_ring_beat.delete();
+    tx_stale_resends = 0;
+    tx_race_cycles = 0;
+    tx_raced = 0;
+    tx_stale_reads = 0;
+    tx_early_timeouts = 0;
+    tx_rto_cycles_set = longint'(rto_ticks) * tick_cycles;
     tx_grant_first_id = 16'h0;
     tx_grant_index = 0;
     tx_grant_bytes = 0;
@@ -691,6 +801,7 @@
     tx_pure_acks = 0;
     host.setup_rings();
     if (tick_cycles != 533) reg_write(RegTickCycles, tick_cycles);
+    if (rto_max_ticks != 0) reg_write(RegRtoMax, rto_max_ticks);
     if (rto_ticks != 0) begin
       reg_write(RegRtoMin, rto_ticks);
       reg_write(RegRtoInitial, rto_ticks);
@@ -788,7 +899,7 @@
   endtask
 
   // RETRIEVE writes the send state back into the block.
-  task automatic tx_retrieve(int unsigned number);
+  task automatic tx_retrieve(int unsigned number, bit window_check = 1'b1);
     host_cmd_done_t done;
     logic [31:0] snd_una;
     logic [31:0] snd_nxt;
@@ -807,6 +918,7 @@
     if (snd_una != tx_seq(number, tx_conns[number].posted) || snd_nxt != snd_una)
       tx_fail($sformatf("conn %0d: RETRIEVE wrote snd_una %08h and snd_nxt %08h, expected %08h for both", number,
                         snd_una, snd_nxt, tx_seq(number, tx_conns[number].posted)));
+    if (!window_check) return;
     if (longint'(cwnd) != model.cwnd)
       tx_fail($sformatf("conn %0d: RETRIEVE wrote cwnd %0d, the model holds %0d", number, cwnd, model.cwnd));
     if (longint'(ssthresh) != model.ssthresh)
@@ -931,11 +1043,11 @@
     $write("\n");
   endtask
 
-  task automatic tx_finish(string label, int unsigned retransmissions);
+  task automatic tx_finish(string label, int unsigned retransmissions, bit window_check = 1'b1);
     tx_wait_quiet(2000);
     foreach (tx_numbers[i]) tx_check_counters(tx_numbers[i]);
     tx_check_globals(label);
-    foreach (tx_numbers[i]) tx_retrieve(tx_numbers[i]);
+    foreach (tx_numbers[i]) tx_retrieve(tx_numbers[i], window_check);
     $display("[%0d] %s: %0d segments, %0d payload bytes, %0d retransmissions, %0d pure ACKs", cycle, label,
              tx_frames_total, tx_payload_bytes, tx_total_retransmissions(), tx_pure_acks);
     tx_check_capture(label, retransmissions);
@@ -1802,10 +1914,153 @@
     tx_finish(label, 0);
   endtask
 
+  // TEST: RECOVERY POINT OF FAST RECOVERY
+  // Reads answered after 300 to 533 cycles keep the grants far ahead of the
+  // wire when the third duplicate ACK comes in. Recovery ends at the first
+  // ACK that covers what had been sent when it began (RFC 6582 section 3.2),
+  // so the lost segment is the only one sent twice, and no segment goes
+  // out again after the peer has acknowledged it. The stream ends at the
+  // highest snd_una + cwnd the model reaches before the loss, so new data
+  // never waits on the model's cwnd after recovery. The peer answers at
+  // once, so the model's FlightSize at the third duplicate ACK lacks the
+  // segments that left while that ACK was on its way in, and RETRIEVE is
+  // not compared with the model's cwnd and ssthresh.
+  task automatic test_tx_recover();
+    int unsigned number;
+    longint      mss;
+    number = 12;
+    mss = 1460;
+    tx_start("tx_recover");
+    host.memory.min_latency = 300;
+    host.memory.max_latency = 533;
+    tx_plan(number, 0, 17, 1460, 1'b0, 0, 1'b0);
+    conns[number].block.cwnd = 32'd58_400;
+    tx_set_peer_window(number, 262_144);
+    tx_conns[number].window_field = 16'd1024;  // 256 KiB at scale 8
+    tx_conns[number].cwnd_edge = 58_400;
+    tx_install_all();
+    tx_stale_check = 1'b1;
+    tx_drop_once[tx_key(number, 3 * mss)] = 1'b1;
+    tx_post(number, 48 * mss);
+    tx_wait_delivered("tx_recover", 600_000);
+    $display("[%0d] FIGURE tx_recover %0d retransmissions, %0d of bytes the peer had acknowledged", cycle,
+             tx_conns[number].retransmits, tx_stale_resends);
+    tx_expect_retransmissions(number, {3 * mss});
+    tx_finish("tx_recover", 1, 1'b0);
+  endtask
+
+  // TEST: SEND RING REUSED BEHIND A TIMEOUT
+  // The peer takes every segment but holds its ACK until the retransmission
+  // timeout, then sends one cumulative ACK 0 to 1,500 cycles after the timer
+  // fires, which is taken as one RTO and one tick after the flight's first
+  // segment. The host refills the ring as soon as a completion reports the
+  // new snd_una, so a go-back read after that report would fetch the host's
+  // next bytes. The byte check of every segment and the ring-read check
+  // catch that. A timeout resend that starts less than TxReuseRace cycles
+  // after the peer released an ACK covering it is taken as sent before the
+  // engine could see that ACK.
+  localparam int unsigned TxReuseRingLog2 = 15;
+  localparam int unsigned TxReuseRings = 2;
+  localparam int unsigned TxReuseTickCycles = 10;
+  localparam longint      TxReuseRace = 300;  // ingress and pipeline latency of an ACK, before a resend may start
+
+  task automatic test_tx_reuse();
+    int unsigned     number;
+    int unsigned     rto_ticks;
+    longint          ring;
+    longint          total;
+    int unsigned     timeouts_seen;
+    longint unsigned flight_seen;
+    longint unsigned release_at;
+    longint unsigned begun;
+    number = 21;
+    ring = longint'(1) << TxReuseRingLog2;
+    total = TxReuseRings * ring;
+    rto_ticks = $urandom_range(600, 300);
+    tx_start("tx_reuse", TxReuseTickCycles, rto_ticks, rto_ticks);
+    host.memory.min_latency = 300;
+    host.memory.max_latency = 533;
+    tx_plan(number, Ports - 1, TxReuseRingLog2, 1460, 1'b0, 0, 1'b0);
+    tx_install_all();
+    tx_ring_check = 1'b1;
+    tx_race_cycles = TxReuseRace;
+    tx_conns[number].hold = 1'b1;
+    tx_post(number, ring);
+
+    timeouts_seen = 0;
+    flight_seen = 0;
+    release_at = 0;
+    begun = cycle;
+    while ((tx_conns[number].posted < total || !tx_conn_delivered(number)) && cycle - begun < 1_000_000) begin
+      @(negedge clk);
+
+      // one cumulative ACK for each flight, and for each timeout after the last one
+      if (tx_flight_cycle.exists(number) && tx_flight_cycle[number] != flight_seen) begin
+        flight_seen = tx_flight_cycle[number];
+        release_at = flight_seen + (rto_ticks + 1) * TxReuseTickCycles + $urandom_range(1500);
+      end
+      if (tx_conns[number].timeouts != timeouts_seen) begin
+        timeouts_seen = tx_conns[number].timeouts;
+        if (release_at == 0) release_at = cycle + $urandom_range(1500);
+      end
+      if (release_at != 0 && cycle >= release_at) begin
+        release_at = 0;
+        if (tx_held.exists(number)) tx_held[number].delete();
+        tx_release_ack(number, tx_conns[number].delivered);
+      end
+
+      // refill up to one ring above the reported snd_una
+      if (tx_reported.exists(number) && tx_conns[number].posted < total &&
+          tx_reported[number] + ring > tx_conns[number].posted) begin
+        longint bytes;
+        bytes = tx_reported[number] + ring - tx_conns[number].posted;
+        if (bytes > total - tx_conns[number].posted) bytes = total - tx_conns[number].posted;
+        tx_post(number, bytes, 1'b1);
+      end
+    end
+    if (tx_conns[number].posted < total || !tx_conn_delivered(number))
+      tx_fail($sformatf("tx_reuse: %0d of %0d bytes acknowledged after %0d cycles", tx_conns[number].acked, total,
+                        cycle - begun));
+    $display("[%0d] FIGURE tx_reuse RTO %0d ticks: %0d timeouts (%0d behind their ACK), %0d retransmissions, %0d stale ring reads",
+             cycle, rto_ticks, tx_conns[number].timeouts, tx_raced, tx_conns[number].retransmits, tx_stale_reads);
+    if (tx_conns[number].timeouts == 0) tx_fail("tx_reuse: no timeout, so no go-back ran beside a refill");
+    tx_finish("tx_reuse", tx_conns[number].retransmits);
+  endtask
+
+  // TEST: TIMER OF A FLIGHT THAT HAS NOT LEFT
+  // RTO_INITIAL, RTO_MIN and RTO_MAX are all 63 ticks of 16 cycles, and the
+  // peer acknowledges each segment at once. The timer starts when a segment
+  // leaves (RFC 6298 5.1) and each ACK of new data restarts it (5.3), so no
+  // timeout may come sooner than one RTO after either, and nothing the
+  // peer has acknowledged may be sent again.
+  localparam int unsigned TxFlightRtoTicks = 63;
+  localparam int unsigned TxFlightTickCycles = 16;
+  localparam longint      TxFlightSlack = 96;  // egress latency of a first beat and two ticks of rounding
+
+  task automatic test_tx_rto_flight();
+    int unsigned number;
+    number = 31;
+    tx_start("tx_rto_flight", TxFlightTickCycles, TxFlightRtoTicks, TxFlightRtoTicks);
+    tx_plan(number, 0, 18, 4000, 1'b0, 0, 1'b0);
+    conns[number].block.cwnd = 32'd40_000;
+    tx_set_peer_window(number, longint'(conns[number].block.peer_window));
+    tx_conns[number].cwnd_edge = 40_000;
+    tx_install_all();
+    tx_stale_check = 1'b1;
+    tx_timer_check = 1'b1;
+    tx_timer_floor = longint'(TxFlightRtoTicks * TxFlightTickCycles) - TxFlightSlack;
+    tx_post(number, 200_000);
+    tx_wait_delivered("tx_rto_flight", 1_000_000);
+    $display("[%0d] FIGURE tx_rto_flight %0d timeouts, %0d early, %0d retransmissions, %0d of acknowledged bytes",
+             cycle, tx_conns[number].timeouts, tx_early_timeouts, tx_conns[number].retransmits, tx_stale_resends);
+    tx_finish("tx_rto_flight", tx_conns[number].retransmits);
+  endtask
+
   // DISPATCH
-  localparam string TransmitTests[14] = '{"tx_basic", "tx_rto", "tx_dupack", "tx_partial", "tx_rate1",
+  localparam string TransmitTests[17] = '{"tx_basic", "tx_rto", "tx_dupack", "tx_partial", "tx_rate1",
                                           "tx_rate4096", "tx_zero_window", "tx_slverr", "tx_rfc1624",
-                                          "tx_impair", "tx_retx_first", "tx_dack", "tx_wheel", "tx_ca"};
+                                          "tx_impair", "tx_retx_first", "tx_dack", "tx_wheel", "tx_ca",
+                                          "tx_recover", "tx_reuse", "tx_rto_flight"};
 
   function automatic bit is_transmit_test(string test);
     foreach (TransmitTests[i]) if (TransmitTests[i] == test) return 1'b1;
@@ -1901,5 +2156,23 @@
   initial begin
     wait (tx_code == 14);
     test_tx_ca();
+    tx_done = 1'b1;
+  end
+
+  initial begin
+    wait (tx_code == 15);
+    test_tx_recover();
+    tx_done = 1'b1;
+  end
+
+  initial begin
+    wait (tx_code == 16);
+    test_tx_reuse();
+    tx_done = 1'b1;
+  end
+
+  initial begin
+    wait (tx_code == 17);
+    test_tx_rto_flight();
     tx_done = 1'b1;
   end

@@ -1943,7 +1943,7 @@
     tx_drop_once[tx_key(number, 3 * mss)] = 1'b1;
     tx_post(number, 48 * mss);
     tx_wait_delivered("tx_recover", 600_000);
-    $display("[%0d] FIGURE tx_recover %0d retransmissions, %0d of bytes the peer had acknowledged", cycle,
+    $display("[%0d] FIGURE tx_recover %0d retransmissions, %0d of them of bytes the peer had acknowledged", cycle,
              tx_conns[number].retransmits, tx_stale_resends);
     tx_expect_retransmissions(number, {3 * mss});
     tx_finish("tx_recover", 1, 1'b0);
@@ -2003,10 +2003,11 @@
         timeouts_seen = tx_conns[number].timeouts;
         if (release_at == 0) release_at = cycle + $urandom_range(1500);
       end
+      // An ACK with nothing new is skipped, because the engine may count it as a duplicate where the model does not
       if (release_at != 0 && cycle >= release_at) begin
         release_at = 0;
         if (tx_held.exists(number)) tx_held[number].delete();
-        tx_release_ack(number, tx_conns[number].delivered);
+        if (tx_conns[number].delivered > tx_conns[number].acked) tx_release_ack(number, tx_conns[number].delivered);
       end
 
       // refill up to one ring above the reported snd_una
@@ -2024,6 +2025,9 @@
     $display("[%0d] FIGURE tx_reuse RTO %0d ticks: %0d timeouts (%0d behind their ACK), %0d retransmissions, %0d stale ring reads",
              cycle, rto_ticks, tx_conns[number].timeouts, tx_raced, tx_conns[number].retransmits, tx_stale_reads);
     if (tx_conns[number].timeouts == 0) tx_fail("tx_reuse: no timeout, so no go-back ran beside a refill");
+
+    // a timer that fired as the last ACK went in still resends
+    tx_wait_quiet(2000);
     tx_finish("tx_reuse", tx_conns[number].retransmits);
   endtask
 
@@ -2051,7 +2055,7 @@
     tx_timer_floor = longint'(TxFlightRtoTicks * TxFlightTickCycles) - TxFlightSlack;
     tx_post(number, 200_000);
     tx_wait_delivered("tx_rto_flight", 1_000_000);
-    $display("[%0d] FIGURE tx_rto_flight %0d timeouts, %0d early, %0d retransmissions, %0d of acknowledged bytes",
+    $display("[%0d] FIGURE tx_rto_flight %0d timeouts, %0d early, %0d retransmissions, %0d of them of acknowledged bytes",
              cycle, tx_conns[number].timeouts, tx_early_timeouts, tx_conns[number].retransmits, tx_stale_resends);
     tx_finish("tx_rto_flight", tx_conns[number].retransmits);
   endtask

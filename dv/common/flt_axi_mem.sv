@@ -86,6 +86,7 @@ module flt_axi_mem #(
   int unsigned valid_percent = 80;   // per-cycle probability of offering B or R
   int unsigned min_latency = 4;
   int unsigned max_latency = 40;
+  bit          in_order_b = 1'b0;    // write responses in burst order instead of any order between IDs
   error_range_t ranges[MaxRanges];
   int unsigned range_count = 0;
 
@@ -120,6 +121,7 @@ module flt_axi_mem #(
   data_t           early_data[$];
   logic [StrbBits-1:0] early_strb[$];
   bit              early_last[$];
+  longint unsigned early_cycle[$];
 
   function automatic void add_error_range(addr_t low, addr_t high, logic [1:0] resp,
                                           bit on_write, bit on_read, int unsigned hits = 0);
@@ -179,8 +181,8 @@ module flt_axi_mem #(
     memory[key] = beat;
   endfunction
 
-  function automatic longint unsigned due_cycle();
-    return cycle + min_latency + $urandom_range(max_latency - min_latency);
+  function automatic longint unsigned due_cycle(longint unsigned from);
+    return from + min_latency + $urandom_range(max_latency - min_latency);
   endfunction
 
   // PROTOCOL CHECKS
@@ -235,7 +237,9 @@ module flt_axi_mem #(
   end
 
   // WRITE DATA
-  function automatic void take_w(data_t data, logic [StrbBits-1:0] strb, bit last);
+  // The response delay counts from the cycle the last beat arrived, which for
+  // beats ahead of their address is before the address is taken.
+  function automatic void take_w(data_t data, logic [StrbBits-1:0] strb, bit last, longint unsigned arrived);
     burst_t burst;
     burst = aw_queue[0];
     if (w_beats == 0 && (strb & ((1 << (burst.addr % StrbBits)) - 1)) != '0) begin
@@ -257,7 +261,7 @@ module flt_axi_mem #(
     if (last || w_beats == burst.beats) begin
       if (log_writes)
         writes_landed.push_back('{burst.serial, burst.id, burst.addr, burst.beats, burst.resp, cycle});
-      burst.due = due_cycle();
+      burst.due = due_cycle(arrived);
       b_pending.push_back(burst);
       void'(aw_queue.pop_front());
       w_beats = 0;
@@ -296,6 +300,7 @@ module flt_axi_mem #(
       early_data.delete();
       early_strb.delete();
       early_last.delete();
+      early_cycle.delete();
       w_beats = 0;
       r_busy = 1'b0;
       r_beat = 0;
@@ -325,7 +330,7 @@ module flt_axi_mem #(
         burst_t burst;
         check_burst("AR", araddr_i, arlen_i, arsize_i, arburst_i);
         burst = '{arid_i, araddr_i, arlen_i + 1, range_resp(araddr_i, arlen_i + 1, 1'b0), 0, 0};
-        burst.due = due_cycle();
+        burst.due = due_cycle(cycle);
         ar_pending.push_back(burst);
         if (ar_pending.size() > MAX_READS) begin
           $display("ERROR axi_mem: %0d reads outstanding", ar_pending.size());
@@ -338,9 +343,10 @@ module flt_axi_mem #(
         early_data.push_back(wdata_i);
         early_strb.push_back(wstrb_i);
         early_last.push_back(wlast_i);
+        early_cycle.push_back(cycle);
       end
       while (early_data.size() != 0 && aw_queue.size() != 0) begin
-        take_w(early_data.pop_front(), early_strb.pop_front(), early_last.pop_front());
+        take_w(early_data.pop_front(), early_strb.pop_front(), early_last.pop_front(), early_cycle.pop_front());
       end
       if (early_data.size() > 4 * MAX_BEATS) begin
         $display("ERROR axi_mem: %0d write beats without an address", early_data.size());
@@ -348,6 +354,7 @@ module flt_axi_mem #(
         early_data.delete();
         early_strb.delete();
         early_last.delete();
+        early_cycle.delete();
       end
 
       // write response
@@ -362,7 +369,8 @@ module flt_axi_mem #(
       if (!(bvalid_o && !bready_i) && b_pending.size() != 0 &&
           $urandom_range(99) < valid_percent) begin
         int chosen;
-        chosen = find_ready(b_pending);
+        if (in_order_b) chosen = (b_pending[0].due <= cycle) ? 0 : -1;
+        else chosen = find_ready(b_pending);
         if (chosen >= 0) begin
           bid_o <= b_pending[chosen].id;
           bresp_o <= b_pending[chosen].resp;

@@ -310,7 +310,7 @@
   // The segment is built by the peer as one frame and then cut, so its bytes
   // are the stream's. A copy with one payload byte changed must not be placed.
   task automatic frag_segment(int unsigned number, longint offset, int unsigned length, bit spoil,
-                              logic [15:0] ip_id);
+                              logic [15:0] ip_id, int unsigned piece = 1000);
     bytes_t whole;
     frag_dgram_t d;
     int unsigned l4;
@@ -326,9 +326,9 @@
     d.l4.delete();
     for (int unsigned i = l4; i < l4 + 20 + length; i++) d.l4.push_back(whole[i]);
     if (spoil) d.l4[20+length/2] ^= 8'h5A;
-    for (int unsigned start = 0; start < d.l4.size(); start += 1000) begin
+    for (int unsigned start = 0; start < d.l4.size(); start += piece) begin
       int unsigned stop;
-      stop = (start + 1000 < d.l4.size()) ? start + 1000 : d.l4.size();
+      stop = (start + piece < d.l4.size()) ? start + piece : d.l4.size();
       frag_send(d, start, stop, stop != d.l4.size());
     end
   endtask
@@ -356,6 +356,38 @@
     check_streams(numbers, "fragmented segment");
     check_rx_counters("frag_tcp", base);
     ownership_check("frag_tcp");
+  endtask
+
+  // TEST: COUNTERS OF A REASSEMBLED IN-ORDER SEGMENT
+  // A 2,000-byte segment with PSH sent as two IPv4 fragments is taken by the
+  // connection as one segment, so counter 0 grows by one and counter 1 by
+  // its 2,000 payload bytes.
+  task automatic test_frag_tcp_count();
+    int unsigned numbers[$];
+    counters_t base;
+    logic [31:0] received;
+    logic [31:0] payload;
+    logic [31:0] dropped;
+    frag_start();
+    read_counters(base);
+    plan_connection(81, Ports - 1, 16, 2000);
+    install(81);
+    numbers.push_back(81);
+    frag_segment(81, 0, 2000, 1'b0, 16'h7101, 1016);
+    conns[81].good = 2000;
+    conns[81].next_send = 2000;
+    wait_streams(numbers, 100_000);
+    check_streams(numbers, "frag_tcp_count");
+    conn_counter(81, 0, received);
+    conn_counter(81, 1, payload);
+    conn_counter(81, 2, dropped);
+    $display("[%0d] frag_tcp_count: per-connection counters 0, 1 and 2 read %0d, %0d and %0d", cycle, received,
+             payload, dropped);
+    if (received != 1 || payload != 2000 || dropped != 0)
+      error($sformatf("frag_tcp_count: counters 0, 1 and 2 read %0d, %0d and %0d, expected 1, 2000 and 0",
+                      received, payload, dropped));
+    check_rx_counters("frag_tcp_count", base);
+    ownership_check("frag_tcp_count");
   endtask
 
   // FRAMES THAT FAIL A CHECK
@@ -591,8 +623,8 @@
   endtask
 
   // DISPATCH
-  localparam string FragTests[7] = '{"frag_order", "frag_drop", "frag_timeout", "frag_busy", "frag_tcp", "frag_header",
-                                     "frag_rate"};
+  localparam string FragTests[8] = '{"frag_order", "frag_drop", "frag_timeout", "frag_busy", "frag_tcp", "frag_header",
+                                     "frag_rate", "frag_tcp_count"};
 
   function automatic bit is_frag_test(string test);
     foreach (FragTests[i]) if (FragTests[i] == test) return 1'b1;
@@ -646,5 +678,11 @@
   initial begin
     wait (frag_code == 7);
     test_frag_rate();
+    frag_done = 1'b1;
+  end
+
+  initial begin
+    wait (frag_code == 8);
+    test_frag_tcp_count();
     frag_done = 1'b1;
   end

@@ -924,62 +924,177 @@
   endtask
 
   // TEST: LAST BEAT TO COMPLETION WRITE, UNLOADED
-  task automatic test_rx_latency();
-    localparam int unsigned WriteDelay = 16;
-    int unsigned numbers[$];
-    counters_t base;
-    longint unsigned worst;
-    longint unsigned total;
-    int unsigned samples;
+  // Every write response comes 16 cycles after the last data beat of its
+  // burst, in burst order, with ready always high. The first completion AW
+  // after a segment's last beat is its completion.
+  localparam int unsigned WriteDelay = 16;
+  localparam int unsigned LatencyTarget = 64;
+
+  longint unsigned latency_worst;
+  longint unsigned latency_total;
+  int unsigned     latency_samples;
+
+  task automatic latency_start(int unsigned number, int unsigned ring_log2);
     rx_start();
     host.memory.ready_percent = 100;
     host.memory.valid_percent = 100;
     host.memory.min_latency = WriteDelay;
     host.memory.max_latency = WriteDelay;
-    plan_connection(700, 0, 16, 64 * 1000);
+    host.memory.in_order_b = 1'b1;
+    plan_connection(number, 0, ring_log2, 0);
+    latency_worst = 0;
+    latency_total = 0;
+    latency_samples = 0;
+  endtask
+
+  task automatic latency_segment(int unsigned number, int unsigned index, int unsigned length, output bit ok);
+    longint unsigned start;
+    longint target;
+    target = conns[number].next_send + length;
+    conns[number].total = target;
+    rc_aw_cycles.delete();
+    send_segment(number, conns[number].next_send, length, 8'h18);
+    conns[number].next_send = target;
+    start = cycle;
+    while (conns[number].completed < target && cycle - start < 5000) @(negedge clk);
+    ok = conns[number].completed >= target;
+    if (!ok) begin
+      error($sformatf("latency: segment %0d of %0d bytes not completed", index, length));
+      return;
+    end
+    foreach (rc_aw_cycles[k]) begin
+      if (rc_aw_cycles[k] >= rx_end_cycle) begin
+        longint unsigned latency;
+        latency = rc_aw_cycles[k] - rx_end_cycle;
+        if (latency > latency_worst) latency_worst = latency;
+        latency_total += latency;
+        latency_samples++;
+        break;
+      end
+    end
+  endtask
+
+  task automatic latency_report(string label);
+    $display("[%0d] FIGURE %s completion_latency_cycles worst %0d mean %.1f over %0d segments, target %0d, write response %0d cycles after the last data beat, in order, ready always high",
+             cycle, label, latency_worst,
+             (latency_samples != 0) ? real'(latency_total) / real'(latency_samples) : 0.0, latency_samples,
+             LatencyTarget, WriteDelay);
+    if (latency_samples == 0 || latency_worst > LatencyTarget)
+      error($sformatf("%s: last beat to completion write, worst %0d cycles, target %0d", label, latency_worst,
+                      LatencyTarget));
+  endtask
+
+  task automatic test_rx_latency();
+    int unsigned numbers[$];
+    counters_t base;
+    bit ok;
+    latency_start(700, 16);
     numbers.push_back(700);
     read_counters(base);
     install(700);
-    worst = 0;
-    total = 0;
-    samples = 0;
     for (int i = 0; i < 64; i++) begin
-      longint unsigned start;
-      longint target;
-      int unsigned length;
-      length = (i % 2 == 0) ? 1000 : 6 + i;
-      target = conns[700].next_send + length;
-      rc_aw_cycles.delete();
-      send_segment(700, conns[700].next_send, length, 8'h18);
-      conns[700].next_send = target;
-      start = cycle;
-      while (conns[700].completed < target && cycle - start < 5000) @(negedge clk);
-      if (conns[700].completed < target) begin
-        error($sformatf("latency: segment %0d not completed", i));
-        break;
-      end
-      foreach (rc_aw_cycles[k]) begin
-        if (rc_aw_cycles[k] >= rx_end_cycle) begin
-          longint unsigned latency;
-          latency = rc_aw_cycles[k] - rx_end_cycle;
-          if (latency > worst) worst = latency;
-          total += latency;
-          samples++;
-          break;
-        end
-      end
+      latency_segment(700, i, (i % 2 == 0) ? 1000 : 6 + i, ok);
+      if (!ok) break;
       repeat (200) @(negedge clk);
     end
-    conns[700].total = conns[700].next_send;
-    $display("[%0d] FIGURE completion_latency_cycles worst %0d mean %.1f over %0d segments, target 64, memory write-response delay %0d cycles, ready always high",
-             cycle, worst, (samples != 0) ? real'(total) / real'(samples) : 0.0, samples,
-             WriteDelay);
-    if (samples == 0 || worst > 64)
-      error($sformatf("last beat to completion write: worst %0d cycles, target 64", worst));
+    latency_report("latency");
     wait_streams(numbers, 50_000);
     check_streams(numbers, "latency");
     check_clean_conn_counters(numbers, "latency");
     check_rx_counters("latency", base);
+  endtask
+
+  // 48 segments with PSH in frames of 64 to 9,018 bytes, each sent 200 to
+  // 800 cycles after the one before completed
+  task automatic test_rx_latency_mixed();
+    int unsigned numbers[$];
+    counters_t base;
+    bit ok;
+    latency_start(702, 20);
+    numbers.push_back(702);
+    read_counters(base);
+    install(702);
+    for (int i = 0; i < 48; i++) begin
+      int unsigned frame;
+      int unsigned overhead;
+      overhead = segment_overhead(702);
+      frame = (i == 0) ? MaxFrameBytes : (i == 1) ? 64 : random_length(64, MaxFrameBytes);
+      latency_segment(702, i, (frame > overhead) ? frame - overhead : 1, ok);
+      if (!ok) break;
+      repeat (random_length(200, 800)) @(negedge clk);
+    end
+    latency_report("latency_mixed");
+    wait_streams(numbers, 50_000);
+    check_streams(numbers, "latency_mixed");
+    check_clean_conn_counters(numbers, "latency_mixed");
+    check_rx_counters("latency_mixed", base);
+  endtask
+
+  // TEST: DELAYED-ACK TIMER
+  // Lone 100-byte segments without PSH, 20,000 cycles apart, with the host's
+  // credit held, so that only the delayed-ACK timer can release their ACK.
+  // Each ACK must leave within DACK_TICKS plus one tick of the write response
+  // that confirmed its bytes, and DackSlack cycles to build and send it.
+  localparam logic [15:0] RegDelayedAckTicks = 16'h05C;
+  localparam int unsigned DackTickCycles = 100;
+  localparam int unsigned DackSlack = 32;
+  localparam int unsigned DackSpacing = 20_000;
+
+  task automatic test_rx_dack_timer();
+    int unsigned numbers[$];
+    int unsigned number;
+    int unsigned ticks;
+    counters_t base;
+    longint bound;
+    longint worst;
+    if (!$value$plusargs("dack_ticks=%d", ticks)) ticks = 1;
+    number = 44;
+    rx_start();
+    host.memory.ready_percent = 100;
+    host.memory.valid_percent = 100;
+    reg_write(RegTickCycles, DackTickCycles);
+    reg_write(RegDelayedAckTicks, ticks);
+    plan_connection(number, Ports - 1, 16, 0);
+    credit_held[number] = 1'b1;
+    numbers.push_back(number);
+    read_counters(base);
+    install(number);
+    bound = longint'(ticks + 1) * DackTickCycles + DackSlack;
+    worst = 0;
+    for (int i = 0; i < 5; i++) begin
+      longint target;
+      longint unsigned sent;
+      longint unsigned confirmed;
+      longint delay;
+      target = conns[number].next_send + 100;
+      conns[number].total = target;
+      send_segment(number, conns[number].next_send, 100, 8'h10);
+      conns[number].next_send = target;
+      sent = cycle;
+      while (conns[number].written < target && cycle - sent < DackSpacing) @(negedge clk);
+      confirmed = cycle;
+      if (conns[number].written < target) begin
+        error($sformatf("dack: segment %0d not confirmed within %0d cycles", i, DackSpacing));
+        break;
+      end
+      while (conns[number].acked < target && cycle - confirmed < 2 * DackSpacing) @(negedge clk);
+      delay = longint'(cycle - confirmed);
+      if (conns[number].acked < target) begin
+        error($sformatf("dack: no ACK of segment %0d within %0d cycles of its confirmation", i, 2 * DackSpacing));
+        break;
+      end
+      $display("[%0d] dack: segment %0d confirmed at %0d, ACK %0d cycles later", cycle, i, confirmed, delay);
+      if (delay > worst) worst = delay;
+      if (delay > bound)
+        error($sformatf("dack: segment %0d acknowledged %0d cycles after its confirmation, DACK_TICKS %0d of %0d cycles allows %0d",
+                        i, delay, ticks, DackTickCycles, bound));
+      while (cycle - sent < DackSpacing) @(negedge clk);
+    end
+    $display("[%0d] FIGURE dack_timer build %0d: DACK_TICKS %0d, tick %0d cycles, worst confirmation to ACK %0d cycles, bound %0d",
+             cycle, BUILD, ticks, DackTickCycles, worst, bound);
+    wait_streams(numbers, 50_000);
+    check_streams(numbers, "dack_timer");
+    check_rx_counters("dack_timer", base);
   endtask
 
   // TEST: LINE RATE WITH NO DROP
@@ -1052,9 +1167,9 @@
   endfunction
 
   // DISPATCH
-  localparam string ReceiveTests[11] = '{"rx_install", "rx_many", "rx_faults", "rx_slverr", "rx_dr2",
+  localparam string ReceiveTests[13] = '{"rx_install", "rx_many", "rx_faults", "rx_slverr", "rx_dr2",
                                          "rx_dr3", "rx_abort", "rx_reset", "rx_latency", "rx_rate1",
-                                         "rx_rate4096"};
+                                         "rx_rate4096", "rx_latency_mixed", "rx_dack_timer"};
 
   function automatic bit is_receive_test(string test);
     foreach (ReceiveTests[i]) if (ReceiveTests[i] == test) return 1'b1;
@@ -1139,3 +1254,14 @@
     rx_done = 1'b1;
   end
 
+  initial begin
+    wait (rx_code == 12);
+    test_rx_latency_mixed();
+    rx_done = 1'b1;
+  end
+
+  initial begin
+    wait (rx_code == 13);
+    test_rx_dack_timer();
+    rx_done = 1'b1;
+  end

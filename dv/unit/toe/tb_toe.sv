@@ -1503,6 +1503,7 @@ module tb_toe #(
 `include "tb_toe_frag.svh"
 `include "tb_toe_slow.svh"
 `include "tb_toe_review.svh"
+`include "tb_toe_cmd.svh"
 
   int unsigned base_code = 0;
   int unsigned base_frames;
@@ -1614,6 +1615,7 @@ module tb_toe #(
                    else if (is_frag_test(test)) run_frag_test(test);
                    else if (is_slow_test(test)) run_slow_test(test, frames);
                    else if (is_review_test(test)) run_review_test(test, frames);
+                   else if (is_cmd_test(test)) run_cmd_test(test);
                    else error($sformatf("unknown test %s", test));
     endcase
     if (base_code != 0) wait (base_done);

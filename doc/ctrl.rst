@@ -237,8 +237,10 @@ the block is left as the host wrote it.
 
    * - bytes
      - value
-   * - 64 to 107
-     - irs to ssthresh from the state ``flt_conn`` returned, wscales as
+   * - 72 to 75
+     - confirmed sequence from ``PCTX_REMOVE``, as rcv_nxt
+   * - 76 to 107
+     - snd_una to ssthresh from the state ``flt_conn`` returned, wscales as
        whole bytes
    * - 120
      - rcv_ring_log2
@@ -251,8 +253,9 @@ the block is left as the host wrote it.
    * - 196 to 199
      - confirmed sequence from ``PCTX_REMOVE``
 
-The digest ranges are not written back, because placement does not return
-them.
+The rcv_nxt of ``flt_conn`` is not written back, because it also counts
+committed segments whose placement the remove cancelled. The digest ranges
+are not written back, because placement does not return them.
 
 Completions
 ~~~~~~~~~~~
@@ -797,7 +800,9 @@ interleaved, and answers SLVERR or DECERR in chosen address ranges. The unit
 models follow their own notes: the lookup keeps a table of tuples and refuses
 a present tuple or one beyond a capacity the test sets, the connection model
 applies the refusal rules of the connection pipeline note, and placement
-answers a remove after up to four times the memory latency. The segmentation model takes a send
+answers a remove after up to four times the memory latency. After traffic
+that confirmed sequence lies up to 3,000 bytes behind the pipeline's rcv_nxt,
+so a write-back of the pipeline's rcv_nxt is caught. The segmentation model takes a send
 context write and answers ``send_done_i`` after up to twice the memory latency, and fails the run if
 the queue offers any request or completes while that answer is due. Every model records the requests
 it takes, in order.

@@ -741,7 +741,9 @@ Connection block
      - confirmed receive sequence written by RETRIEVE
 
 RETRIEVE writes bytes 72 to 107, 120, 140 to 147 and 192 to 199. The other bytes keep what the host wrote,
-so IRS and ISS read back as installed. The engine does not keep them, because it never needs them after INSTALL.
+so IRS and ISS read back as installed. The rcv_nxt written equals the confirmed receive sequence, because
+no byte beyond it has been placed or acknowledged, and the peer resends those bytes after the block is
+installed again. The engine does not keep them, because it never needs them after INSTALL.
 
 Byte rings
 ~~~~~~~~~~

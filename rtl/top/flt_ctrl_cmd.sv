@@ -540,7 +540,9 @@ module flt_ctrl_cmd
     strb = '0;
 
     // transmission control words, bytes 72 to 107. The host's irs and iss stay as installed.
-    data[8*72+:32] = retrieved_q.rcv_nxt;
+    // rcv_nxt is the confirmed sequence, because flt_conn's rcv_nxt also counts committed segments
+    // whose placement the remove cancelled.
+    data[8*72+:32] = confirmed_q;
     data[8*76+:32] = retrieved_q.snd_una;
     data[8*80+:32] = retrieved_q.snd_nxt;
     data[8*84+:32] = retrieved_q.snd_wnd;

@@ -962,7 +962,7 @@ module tb_ctrl_cmd #(
     conn_state_t state;
     result = block;
     state  = answer.state;
-    put32(result, 72, state.rcv_nxt);
+    put32(result, 72, confirmed);
     put32(result, 76, state.snd_una);
     put32(result, 80, state.snd_nxt);
     put32(result, 84, state.snd_wnd);

@@ -244,9 +244,10 @@ because the base is aligned to the ring size. Speculative jobs set
 A cut-through burst is due once at most ``LeadBytes`` of it are still to
 arrive, by the same per-port progress that the mover follows. ``LeadBytes``
 is 1,024 on the 100G build and 256 on the 4 x 25G build, which is 44 cycles
-at the port rate in both. The mover then reads the burst's rows as they
-arrive, so the last burst of a frame adds no latency. A burst that is not yet
-due waits in the issuer, and while other work is waiting the job is parked
+at the port rate in both. The mover reads the burst's rows as they arrive but
+sends its address only once every byte is in, so the last burst of a frame
+is written after the frame has ended. A burst that is not yet due waits in
+the issuer, and while other work is waiting the job is parked
 instead:
 
 - every port has one parking place, holding the job with its current
@@ -822,7 +823,15 @@ issue queue compares its 16 connections with the four parking places and
 picks with a 16-bit priority encoder. The job and entry marks are parallel compares of
 the 12-bit connection or 6-bit job against 64 and 32 flop entries.
 
-Measured on the testbench with a 16-cycle write response (``make test``):
+A segment's completion follows the response of its last burst. That burst is
+written after the frame has ended, and its response reaches the completion's
+AWVALID 6 cycles after BVALID: one in the response register of ``flt_axi``,
+none in the mover when its response queue is empty, one each in the confirm
+stage's response queue, its update, the completion queue and the completion
+writer, and one in the address register of ``flt_axi``.
+
+Measured on the testbench with write responses 16 cycles after the last data
+beat of each burst (``make test-place``):
 
 .. list-table::
    :header-rows: 1
@@ -831,7 +840,14 @@ Measured on the testbench with a 16-cycle write response (``make test``):
    * - measure
      - result
    * - last beat to completion record, unloaded, 30 segments of 1 to 1,460 bytes
-     - 41 cycles worst
+       (``latency``)
+     - 40 cycles worst
+   * - the same over 48 segments of 64 to 9,018-byte frames, beats every cycle
+       (``latency_large``)
+     - 40 cycles worst, mean 39.4
+   * - the same with beats at 100 Gb/s and late header events
+       (``latency_paced``, seeds 41 and 42)
+     - 48 and 49 cycles worst, means 38.4 and 37.6
    * - 2-beat frames back to back, one connection, 3,000 frames
      - 6,001 cycles, every frame speculated
    * - 2-beat frames back to back, 256 and 4,096 connections, 4,000 frames
@@ -839,7 +855,7 @@ Measured on the testbench with a 16-cycle write response (``make test``):
    * - the same on 256 connections with half of the ACK requests delayed
      - 8,001 cycles, every frame speculated
    * - ACK port held low for 10,000 cycles, 256 connections
-     - 1,123 frames decided during the hold, every last ACK at rcv_nxt
+     - 1,117 frames decided during the hold, every last ACK at rcv_nxt
    * - 3-beat frames back to back, 1, 256 and 4,096 connections
      - one frame every 3 cycles, every frame speculated
    * - four ports at 25 Gb/s, 3,000 frames of 1 to 8,948 payload bytes,
@@ -850,7 +866,7 @@ Measured on the testbench with a 16-cycle write response (``make test``):
    * - four ports at 25 Gb/s, 8,948-byte segments of two connections on
        ports 0 and 1 beside 32 connections of 1 to 1,460 bytes (``split``)
      - every frame speculated, completion latency of the small connections
-       worst 112 and mean 42.4 cycles, 155 of 2,248 segments above 64
+       worst 110 and mean 42.0 cycles, 160 of 2,308 segments above 64
        (worst 172 with one holding place for header events)
 
 Table restructure
@@ -900,8 +916,8 @@ Limits
   back, so a 9,018-byte frame holds the issuer and the mover for about 280
   cycles.
 - Under full load on four ports, segments of other connections can complete
-  more than 64 cycles after their last beat (155 of 2,248 in ``split``,
-  worst 112). The mover writes the bursts of every port in one issue order
+  more than 64 cycles after their last beat (160 of 2,308 in ``split``,
+  worst 110). The mover writes the bursts of every port in one issue order
   and holds the address of a cut-through burst until its bytes are in, which
   can take 44 cycles.
 - A digest burst that cannot chain waits for written, which stalls the
@@ -965,6 +981,11 @@ completed and acknowledged, and every buffer freed.
      - four connections, back to back on one, two alternating
    * - latency
      - single unloaded segments, last beat to completion at most 64 cycles
+   * - latency_large, latency_paced
+     - 48 unloaded segments of 64 to 9,018-byte frames, each 200 to 800
+       cycles after the previous completion, last beat to completion at most
+       64 cycles. ``latency_paced`` delivers beats at 100 Gb/s and each
+       header event 10 cycles after the fourth beat, as the top level does.
    * - linerate
      - 3-beat and 2-beat frames back to back on 1 and on every connection,
        none left unspeculated

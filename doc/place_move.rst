@@ -148,7 +148,9 @@ strobes, so they are not written. The burst's response then has
 
 Write responses, issued bursts, read-error flags and digest results each go
 through their own 32-entry queue in burst order. A response leaves in the
-first cycle in which all of them are there for the burst at the head. Its
+first cycle in which all of them are there for the burst at the head. A
+write response that finds its queue empty and the other heads present leaves
+in the cycle it arrives, without entering the queue. Its
 ``resp`` is the BRESP, with EXOKAY reported as OKAY.
 
 Digests

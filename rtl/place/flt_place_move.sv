@@ -370,12 +370,21 @@ module flt_place_move
 
   // RESPONSES
   // Write responses, issued bursts and read errors each keep burst order, so
-  // their heads always belong to the same burst.
+  // their heads always belong to the same burst. A response that finds the
+  // queue empty is answered in its own cycle and is queued only if the other
+  // heads are not there yet.
   logic        b_valid;
+  logic        b_queued;
   logic        b_ready;
+  logic        b_push;
   axi_wr_rsp_t b_rsp;
+  axi_wr_rsp_t b_head;
   logic        error_valid;
   logic        read_error;
+
+  assign b_valid = b_queued || wr_rsp_valid_i;
+  assign b_rsp   = b_queued ? b_head : wr_rsp_i;
+  assign b_push  = wr_rsp_valid_i && (b_queued || !rsp_fire);
 
   flt_fifo #(
       .T    (axi_wr_rsp_t),
@@ -383,12 +392,12 @@ module flt_place_move
   ) u_b (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (wr_rsp_valid_i),
+      .in_valid_i (b_push),
       .in_ready_o (b_ready),
       .in_data_i  (wr_rsp_i),
-      .out_valid_o(b_valid),
-      .out_ready_i(rsp_fire),
-      .out_data_o (b_rsp),
+      .out_valid_o(b_queued),
+      .out_ready_i(rsp_fire && b_queued),
+      .out_data_o (b_head),
       .count_o    ()
   );
 
@@ -493,7 +502,7 @@ module flt_place_move
   else $error("flt_place_move: read response beyond the row credits");
 
   a_b_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> b_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_push |-> b_ready)
   else $error("flt_place_move: write response without an open burst");
 
   a_issue_room :

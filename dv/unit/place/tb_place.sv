@@ -293,6 +293,7 @@ module tb_place #(
   int unsigned frees_total = 0;
   int unsigned latency_max = 0;
   int unsigned latency_count = 0;
+  longint unsigned latency_total = 0;
   int unsigned rollbacks = 0;
   bit checks_on = 1'b1;
   int probe_conn = -1;  // completions of this connection are timed from the last beat
@@ -327,6 +328,8 @@ module tb_place #(
   bit generators_stop = 1'b0;
   bit verbose = 1'b0;
   int unsigned commit_extra = 0;  // added to every decision delay
+  int unsigned beat_milli = 0;  // thousandths of a cycle between beats of one frame, 0 for every cycle
+  int unsigned spec_delay = 0;  // cycles from the fourth beat to its header event
   int unsigned inorder_jobs = 0;  // segments placed from a job made at their commit
 
   always @(posedge clk) if (rst_ni && dut.u_front.dec_inorder) inorder_jobs++;
@@ -463,6 +466,10 @@ module tb_place #(
       int total;
       int beats;
       int unsigned epoch;
+      bit spec_pending;
+      int unsigned spec_due;
+      int unsigned last_beat;
+      longint start_milli;
       // Frames follow each other with no idle cycle; the port goes quiet only when none waits
       if (frame_queue.size() == 0 || !init_done || !rst_ni || buf_free_list.size() == 0) begin
         @(negedge clk);
@@ -476,7 +483,16 @@ module tb_place #(
       while (buf_free_list.size() == 0) @(posedge clk);
       fill_buffer(frame, total);
       beats = (total + 31) / 32;
+      spec_pending = 1'b0;
+      start_milli = longint'(cycle + 1) * 1000;
       for (int beat = 0; beat < beats; beat++) begin
+        // Paced beats leave idle cycles
+        while (longint'(cycle + 1) * 1000 < start_milli + longint'(beat) * longint'(beat_milli)) begin
+          @(negedge clk);
+          progress_valid = 1'b0;
+          spec_valid = spec_pending && cycle >= spec_due;
+          if (spec_valid) spec_pending = 1'b0;
+        end
         @(negedge clk);
         progress_valid = 1'b1;
         progress = '{
@@ -485,18 +501,30 @@ module tb_place #(
             bytes: frame_len_t'((beat + 1) * 32 > total ? total : (beat + 1) * 32),
             last: beat == beats - 1
         };
-        spec_valid = 1'b0;
+        spec_valid = spec_pending && cycle >= spec_due;
+        if (spec_valid) spec_pending = 1'b0;
         if (beat == (beats > 3 ? 3 : beats - 1) && frame.speculate) begin
-          spec_valid = 1'b1;
           spec = spec_event(frame, 0);
+          spec_pending = spec_delay != 0;
+          spec_due = cycle + spec_delay;
+          spec_valid = spec_delay == 0;
         end
       end
+      last_beat = cycle;
+
+      // A late header event can follow the last beat
+      while (spec_pending) begin
+        @(negedge clk);
+        progress_valid = 1'b0;
+        spec_valid = cycle >= spec_due;
+        if (spec_valid) spec_pending = 1'b0;
+      end
       if (epoch != reset_epoch) continue;
-      frame.last_cycle = cycle + 1;
+      frame.last_cycle = last_beat + 1;
       frames_sent++;
       if (frame.conn == probe_conn && !frame.corrupt) begin
         probe_end   = frame.seq + 32'(frame.len);
-        probe_cycle = cycle;
+        probe_cycle = last_beat;
       end
       commit_queue.push_back(frame);
     end
@@ -1309,7 +1337,9 @@ module tb_place #(
     if (c == probe_conn && confirmed == probe_end) begin
       int unsigned latency;
       latency = cycle - probe_cycle;
+      latency_total += latency;
       latency_count++;
+      if (verbose) $display("%0d: latency %0d cycles to %0d", cycle, latency, confirmed - model[c].irs);
       if (latency > latency_max) latency_max = latency;
     end
     if (watch_ends.exists(c)) begin

@@ -73,6 +73,30 @@ task automatic test_latency();
   $display("latency: worst %0d cycles over %0d segments", latency_max, latency_count);
 endtask
 
+// Unloaded segments of 64 to 9,018-byte frames, each sent 200 to 800 cycles after the previous one
+// completed. Write responses come 16 cycles after the last data beat of their burst. With paced set,
+// beats come at 100 Gb/s and header events come 10 cycles after the fourth beat, as late as the top
+// level delivers them to placement.
+task automatic test_latency_large(bit paced);
+  if (paced) begin
+    beat_milli = 1365;
+    spec_delay = 10;
+  end
+  install(4, 20, 32'hFFFF_0000);
+  probe_conn = 4;
+  for (int i = 0; i < 48; i++) begin
+    send(4, model[4].next_send, $urandom_range(9018 - 58, 64 - 58), 1'b0, 1'b1, 1'b1);
+    model[4].next_send = frame_queue[$].seq + 32'(frame_queue[$].len);
+    while (latency_count != i + 1) @(posedge clk);
+    repeat ($urandom_range(800, 200)) @(posedge clk);
+  end
+  finish_case("large latency", 150);
+  if (latency_max > 64)
+    fail($sformatf("last beat to completion write took %0d cycles", latency_max));
+  $display("FIGURE latency_large: worst %0d cycles, mean %.1f over %0d segments, paced %0d",
+           latency_max, real'(latency_total) / real'(latency_count), latency_count, paced);
+endtask
+
 // Three-beat frames back to back, above the line rate of 65-byte frames
 task automatic test_linerate(int conn_count, int frames);
   int unsigned start;
@@ -1513,6 +1537,8 @@ task automatic run_test(string name);
     "inorder": test_inorder();
     "alternate": test_alternate();
     "latency": test_latency();
+    "latency_large": test_latency_large(1'b0);
+    "latency_paced": test_latency_large(1'b1);
     "linerate_one": test_linerate(1, 3000);
     "linerate_many": test_linerate(Conns, 4000);
     "linerate_two": begin

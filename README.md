@@ -158,7 +158,7 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | last beat of an in-order segment to its completion write, unloaded, 4 x 25G | worst 63 cycles, mean 41.1, over 64 segments (write response 16 cycles) | at most 64 cycles | `make test-toe` (`b4x25_rx_latency`) |
 | receive front end, no connection installed | 20,000 frames (4 x 25G) and 5,000 frames (100G), no drop | no drop | `make test-toe` (`b4x25_linerate`, `b100_linerate`) |
 | connection pipeline, longest wait under 64-byte line rate at the top level | commit 0, other events 3, commands 3 slots (100G); 1, 4, 2 (4 x 25G) | 1, 5 and 5 slots (doc/conn.rst) | `make test-toe` (`b100_rx_fair`, `b4x25_rx_fair`) |
-| placement, last beat to completion write, unit level | worst 41 cycles (designer's bench), worst 55 cycles with a 12-cycle decision delay (independent bench) | at most 64 cycles | `make test-place`, `make test-place_ref` |
+| placement, last beat to completion write, unit level, write response 16 cycles after the last data beat | worst 40 cycles over 64 to 9,018-byte frames, worst 49 with beats at 100 Gb/s and late header events (designer's bench), worst 46 cycles with a 12-cycle decision delay (independent bench) | at most 64 cycles | `make test-place` (`latency_large`, `latency_paced`), `make test-place_ref` (`latency`) |
 | placement, four 25 Gb/s streams of 64 to 9,018-byte frames, host memory 90% ready | 99.8% port load, no rollback | line rate, no drop | `make test-place` (`linerate_ports`) |
 | placement at one frame every two cycles, 1, 256 and 4,096 connections | every frame speculated, none dropped | one frame per two cycles | `make test-place` |
 | ring-data mover, 512-byte bursts | 1.000 beats per cycle | one beat a cycle | `make test-place_move` |
@@ -186,7 +186,7 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | ring data beside a pass-through ring that is open and full | 56.50 and 57.02 Gb/s | not slowed by the pass-through ring | `make test-toe` (`b100_pass_full`) |
 | pass-through burst of 48 frames, 500-cycle memory, 64 entries posted | 48 of 48 taken, recorded in 2,093 cycles | no drop while entries are posted | `make test-place_host` |
 | 64-byte pass-through frames, 16-cycle memory | 180 of 400 taken in 621 cycles | none stated | `make test-place_host` |
-| four 25 Gb/s ports, two 9,018-byte flows beside 32 small connections (unit level) | every frame speculated, completion worst 112 and mean 42.4 cycles, 155 of 2,248 segments above 64 | 64 cycles unloaded | `make test-place` (`split`) |
+| four 25 Gb/s ports, two 9,018-byte flows beside 32 small connections (unit level) | every frame speculated, completion worst 110 and mean 42.0 cycles, 160 of 2,308 segments above 64 | 64 cycles unloaded | `make test-place` (`split`) |
 | TSO transmit in the four-port build, grants in turn to ports 0 to 3 (unit level, before the per-port scheduler lists) | 28.2 Gb/s with 64 KiB grants, 97.3 Gb/s with 4 KiB | 100 Gb/s | `make test-tso` (`ports_1`) |
 | reassembly, in-order and last-first fragments | 2.02 cycles per fragment | one per two cycles | `make test-frag` |
 | reassembly with the hand-off of finished datagrams to the pass-through ring, 64-byte fragments | 3.04 cycles per fragment (3.06 in random order) | 3.58 cycles (64-byte frames at 100 Gb/s) | `make test-frag` (`rx_linerate_12`) |
@@ -276,7 +276,7 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   also on a clean stream (`b100_rx_wire`), which the interface allows but which leaves the peer to its
   timeout. At most two rollbacks may be open at once (an assertion). Under full load on four ports about
   7 % of segments complete more than 64 cycles after their last beat, because the mover writes every
-  port's bursts in one issue order (`make test-place`, `split`, worst 112 cycles); the requirements bound
+  port's bursts in one issue order (`make test-place`, `split`, worst 110 cycles); the requirements bound
   the latency unloaded. Only one chain job can be parked at a time, and an in-order job of a whole frame
   sends all its bursts back to back.
 - Transmit: a command that writes the send context waits for the old generation's decided segments to

@@ -823,7 +823,10 @@ issue queue compares its 16 connections with the four parking places and
 picks with a 16-bit priority encoder. The job and entry marks are parallel compares of
 the 12-bit connection or 6-bit job against 64 and 32 flop entries.
 
-A segment's completion follows the response of its last burst. That burst is
+At the top level, ``make test-toe`` measures the same from the MAC's last
+beat as 62 cycles worst in both ``b100_rx_latency`` (mean 46.8) and
+``b4x25_rx_latency`` (mean 40.6), over 64 segments. A segment's completion
+follows the response of its last burst. That burst is
 written after the frame has ended, and its response reaches the completion's
 AWVALID 6 cycles after BVALID: one in the response register of ``flt_axi``,
 none in the mover when its response queue is empty, one each in the confirm

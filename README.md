@@ -152,10 +152,10 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | --- | --- | --- | --- |
 | receive into host rings at 100 Gb/s, 64 to 9,018-byte frames, 1 connection, 100G | 20,000 frames, no drop, stream complete | no drop over 20,000 frames | `make test-toe` (`b100_rx_rate1`) |
 | receive into host rings at 100 Gb/s, 64 to 9,018-byte frames, 4,096 connections, 100G | 20,000 frames, no drop, 4,096 streams complete | no drop over 20,000 frames | `make test-toe` (`b100_rx_rate4096`) |
-| last beat of an in-order segment to its completion write, unloaded, 100G | worst 62 cycles, mean 46.6, over 64 segments (write response 16 cycles) | at most 64 cycles | `make test-toe` (`b100_rx_latency`) |
+| last beat of an in-order segment to its completion write, unloaded, 100G | worst 62 cycles, mean 46.8, over 64 segments (write response 16 cycles after the last data beat of each burst) | at most 64 cycles | `make test-toe` (`b100_rx_latency`) |
 | receive into host rings at 100 Gb/s, 64 to 9,018-byte frames, 4 connections (one per port), 4 x 25G | 20,000 frames, no drop, 4 streams complete | no drop over 20,000 frames | `make test-toe` (`b4x25_rx_rate1`) |
 | receive into host rings at 100 Gb/s, 64 to 9,018-byte frames, 4,096 connections, 4 x 25G | 20,000 frames, no drop, 4,096 streams complete | no drop over 20,000 frames | `make test-toe` (`b4x25_rx_rate4096`) |
-| last beat of an in-order segment to its completion write, unloaded, 4 x 25G | worst 63 cycles, mean 41.1, over 64 segments (write response 16 cycles) | at most 64 cycles | `make test-toe` (`b4x25_rx_latency`) |
+| last beat of an in-order segment to its completion write, unloaded, 4 x 25G | worst 62 cycles, mean 40.6, over 64 segments (write response 16 cycles after the last data beat of each burst) | at most 64 cycles | `make test-toe` (`b4x25_rx_latency`) |
 | receive front end, no connection installed | 20,000 frames (4 x 25G) and 5,000 frames (100G), no drop | no drop | `make test-toe` (`b4x25_linerate`, `b100_linerate`) |
 | connection pipeline, longest wait under 64-byte line rate at the top level | commit 0, other events 3, commands 3 slots (100G); 1, 4, 2 (4 x 25G) | 1, 5 and 5 slots (doc/conn.rst) | `make test-toe` (`b100_rx_fair`, `b4x25_rx_fair`) |
 | placement, last beat to completion write, unit level, write response 16 cycles after the last data beat | worst 40 cycles over 64 to 9,018-byte frames, worst 49 with beats at 100 Gb/s and late header events (designer's bench), worst 46 cycles with a 12-cycle decision delay (independent bench) | at most 64 cycles | `make test-place` (`latency_large`, `latency_paced`), `make test-place_ref` (`latency`) |

@@ -595,7 +595,8 @@
     state[223:192] = b.ts_offset;
     state[255:224] = b.ts_recent;
     state[279:256] = 24'h0;  // bytes_acked, as the connection sends nothing
-    state[319:280] = 40'h0;
+    state[311:280] = b.snd_nxt;  // snd_max, nothing sent since install
+    state[319:312] = 8'h0;
     state[343:320] = (b.ssthresh > 32'hFF_FFFF) ? 24'hFF_FFFF : b.ssthresh[23:0];
     state[367:344] = (b.cwnd > 32'hFF_FFFF) ? 24'hFF_FFFF : b.cwnd[23:0];
     state[399:368] = b.snd_una - 32'd1;

@@ -50,6 +50,7 @@ module flt_frag_tcp #(
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_READ,
+    ST_SHIFT,
     ST_OPTS,
     ST_LOOKUP,
     ST_ANSWER,
@@ -98,28 +99,62 @@ module flt_frag_tcp #(
   end
 
   // TCP HEADER
-  l4_hdr_t header;
-  logic [5:0] opt_len;
-  logic opts_valid;
-  opts_t opts;
-  logic [7:0] header_bytes;
+  // The header is cut from the rows by a byte shifter, largest step first, and registered ahead
+  // of the option walker. Each step keeps a copy of its offset bit for every CopyBytes of its
+  // output, because one flop per step would drive up to 1,500 loads through a long buffer chain.
+  // The copies carry keep, or synthesis merges them back into one flop.
+  localparam int unsigned ShiftBytes = HeadRows * RowBytes;
+  localparam int unsigned ShiftSteps = 8;
+  localparam int unsigned CopyBytes = 4;
 
-  always_comb begin
-    for (int unsigned index = 0; index < L4HdrBytes; index++) begin
-      int unsigned at;
-      at = 32'(dgram_q.head.l4_offset) + index;
-      header[index] = (at < HeadRows * RowBytes) ? rows_q[at/RowBytes][at%RowBytes] : 8'h00;
+  typedef logic [ShiftBytes-1:0][7:0] shift_bytes_t;
+
+  shift_bytes_t       shifted      [ShiftSteps+1];
+  l4_hdr_t            header_q;
+  logic         [5:0] opt_len;
+  logic               opts_valid;
+  opts_t              opts;
+  logic         [7:0] header_bytes;
+
+  assign shifted[ShiftSteps] = rows_q;
+
+  for (genvar step = 0; step < ShiftSteps; step++) begin : g_step
+    localparam int unsigned Distance = 1 << step;
+    localparam int unsigned Needed = L4HdrBytes + Distance - 1;
+    localparam int unsigned Bytes = (Needed < ShiftBytes) ? Needed : ShiftBytes;
+    localparam int unsigned Copies = (Bytes + CopyBytes - 1) / CopyBytes;
+
+    logic [Copies-1:0] select_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (state_q == ST_IDLE && in_valid_i) select_q <= {Copies{in_i.head.l4_offset[step]}};
+    end
+
+    always_comb begin
+      shifted[step] = '0;
+      for (int unsigned index = 0; index < Bytes; index++) begin
+        if (!select_q[index/CopyBytes]) begin
+          shifted[step][index] = shifted[step+1][index];
+        end else if (index + Distance < ShiftBytes) begin
+          shifted[step][index] = shifted[step+1][index+Distance];
+        end
+      end
     end
   end
 
-  assign header_bytes = {2'b00, header[12][7:4], 2'b00};
+  always_ff @(posedge clk_i) begin
+    header_q <= shifted[0][L4HdrBytes-1:0];
+  end
+
+  assign header_bytes = {2'b00, header_q[12][7:4], 2'b00};
   assign opt_len = (header_bytes > 8'(TcpFixedBytes)) ? 6'(header_bytes - 8'(TcpFixedBytes)) : '0;
 
   flt_rx_parse_opts u_opts (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (state_q == ST_OPTS && !opts_wait_q),
-      .hdr_i    (header),
+      .hdr_i    (header_q),
       .opt_len_i(opt_len),
       .valid_o  (opts_valid),
       .opts_o   (opts)
@@ -144,8 +179,8 @@ module flt_frag_tcp #(
     tuple.vlan_id = dgram_q.head.outer_vid;
     tuple.remote_addr = 128'(dgram_q.key.src);
     tuple.local_addr = 128'(dgram_q.key.dst);
-    tuple.remote_port = {header[0], header[1]};
-    tuple.local_port = {header[2], header[3]};
+    tuple.remote_port = {header_q[0], header_q[1]};
+    tuple.local_port = {header_q[2], header_q[3]};
   end
 
   always_comb begin
@@ -162,13 +197,13 @@ module flt_frag_tcp #(
     event_d.hdr.ip_proto = ProtoTcp;
     event_d.hdr.ip_id = dgram_q.key.id;
     event_d.hdr.tuple = tuple;
-    event_d.hdr.tcp.seq = {header[4], header[5], header[6], header[7]};
-    event_d.hdr.tcp.ack = {header[8], header[9], header[10], header[11]};
-    event_d.hdr.tcp.word4 = {header[12], header[13], header[14], header[15]};
-    event_d.hdr.tcp.data_offset = header[12][7:4];
-    event_d.hdr.tcp.flags = {header[12][0], header[13]};
-    event_d.hdr.tcp.window = {header[14], header[15]};
-    event_d.hdr.tcp.urgent = {header[18], header[19]};
+    event_d.hdr.tcp.seq = {header_q[4], header_q[5], header_q[6], header_q[7]};
+    event_d.hdr.tcp.ack = {header_q[8], header_q[9], header_q[10], header_q[11]};
+    event_d.hdr.tcp.word4 = {header_q[12], header_q[13], header_q[14], header_q[15]};
+    event_d.hdr.tcp.data_offset = header_q[12][7:4];
+    event_d.hdr.tcp.flags = {header_q[12][0], header_q[13]};
+    event_d.hdr.tcp.window = {header_q[14], header_q[15]};
+    event_d.hdr.tcp.urgent = {header_q[18], header_q[19]};
     event_d.hdr.tcp.mss_valid = opts.mss_valid;
     event_d.hdr.tcp.mss = opts.mss;
     event_d.hdr.tcp.wscale_valid = opts.wscale_valid;
@@ -249,10 +284,11 @@ module flt_frag_tcp #(
             row_wait_q <= 1'b0;
             if ((row_next_q == '0 ? answer_last == '0 : row_next_q == row_last_q)
                 || rd_rsp_i.uncorrectable) begin
-              state_q <= ST_OPTS;
+              state_q <= ST_SHIFT;
             end
           end
         end
+        ST_SHIFT: state_q <= ST_OPTS;
         ST_OPTS: begin
           opts_wait_q <= 1'b1;
           if (opts_valid) begin

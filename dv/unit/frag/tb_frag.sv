@@ -765,17 +765,23 @@ module tb_frag #(
   endfunction
 
   // The audit's view: a buffer under a context's owner belongs to the live datagram of that
-  // generation, or to a chain that has not been released yet.
+  // generation, or to a chain that has not been released yet. A short directed run holds few
+  // buffers, so a query draws up to QueryTries buffers to find one under a context.
+  localparam int unsigned QueryTries = 16;
+
   function automatic void start_query();
     int unsigned num;
-    num = $urandom_range(Buffers - 1);
-    if (in_use[num] && table_mem[num].owner.kind == OWN_FRAG) begin
-      query_valid   <= 1'b1;
-      query_id      <= table_mem[num].owner.id;
-      query_buffer  = num;
-      query_owner   = table_mem[num].owner;
-      query_pending = 1;
-      query_wait    = 2;
+    for (int unsigned attempt = 0; attempt < QueryTries; attempt++) begin
+      num = $urandom_range(Buffers - 1);
+      if (in_use[num] && table_mem[num].owner.kind == OWN_FRAG) begin
+        query_valid   <= 1'b1;
+        query_id      <= table_mem[num].owner.id;
+        query_buffer  = num;
+        query_owner   = table_mem[num].owner;
+        query_pending = 1;
+        query_wait    = 2;
+        return;
+      end
     end
   endfunction
 

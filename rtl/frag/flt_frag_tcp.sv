@@ -100,12 +100,9 @@ module flt_frag_tcp #(
 
   // TCP HEADER
   // The header is cut from the rows by a byte shifter, largest step first, and registered ahead
-  // of the option walker. Each step keeps a copy of its offset bit for every CopyBytes of its
-  // output, because one flop per step would drive up to 1,500 loads through a long buffer chain.
-  // The copies carry keep, or synthesis merges them back into one flop.
+  // of the option walker, whose first stage takes most of a cycle on its own.
   localparam int unsigned ShiftBytes = HeadRows * RowBytes;
   localparam int unsigned ShiftSteps = 8;
-  localparam int unsigned CopyBytes = 4;
 
   typedef logic [ShiftBytes-1:0][7:0] shift_bytes_t;
 
@@ -122,19 +119,11 @@ module flt_frag_tcp #(
     localparam int unsigned Distance = 1 << step;
     localparam int unsigned Needed = L4HdrBytes + Distance - 1;
     localparam int unsigned Bytes = (Needed < ShiftBytes) ? Needed : ShiftBytes;
-    localparam int unsigned Copies = (Bytes + CopyBytes - 1) / CopyBytes;
-
-    logic [Copies-1:0] select_q;
-
-    (* keep *)
-    always_ff @(posedge clk_i) begin
-      if (state_q == ST_IDLE && in_valid_i) select_q <= {Copies{in_i.head.l4_offset[step]}};
-    end
 
     always_comb begin
       shifted[step] = '0;
       for (int unsigned index = 0; index < Bytes; index++) begin
-        if (!select_q[index/CopyBytes]) begin
+        if (!dgram_q.head.l4_offset[step]) begin
           shifted[step][index] = shifted[step+1][index];
         end else if (index + Distance < ShiftBytes) begin
           shifted[step][index] = shifted[step+1][index+Distance];

@@ -665,7 +665,7 @@ Known limits
   never reach the host.
 - The descriptor table takes one request a cycle for every client, so
   64-byte fragments in random order stay below the wire rate
-  (``rx_shared_13``, 4.73 cycles a fragment). In ``b100_frag_rate`` with 16
+  (``rx_shared_13``, 4.88 cycles a fragment). In ``b100_frag_rate`` with 16
   pass-through slots, reassembly kept up with 64-byte fragments at line rate
   without an input FIFO drop or a ``FRAG_DROP``, and the pass-through ring
   recorded one in 4.32 cycles and dropped 285. The run has not been repeated
@@ -885,13 +885,13 @@ in-order and reverse paths took 2.02 cycles per fragment and the hole list
      - reverse
      - random order
    * - ``rx_linerate_12``, table to itself
-     - 2.20
-     - 2.16
-     - 2.95
+     - 2.27
+     - 2.28
+     - 2.99
    * - ``rx_shared_13``, table shared
-     - 3.28
-     - 3.52
-     - 4.73
+     - 3.34
+     - 3.53
+     - 4.88
 
 ``rx_shared_13`` fails on the random order and is a known failure. Before the
 edge buffers and loose buffers it took 4.81, 4.82 and 5.03 cycles, because a

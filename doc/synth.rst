@@ -247,7 +247,7 @@ run on earlier RTL name the change they were run before.
 Top level
 ~~~~~~~~~
 
-The two ``flt_toe`` runs took 19 and 23 minutes of synthesis on one thread.
+The two ``flt_toe`` runs took 8 and 13 minutes of synthesis on one thread.
 They are the only runs whose recovery and removal slack the summary has read.
 The worst recovery path in both runs goes from ``rst_ni`` into the reset
 synchronizer.
@@ -268,26 +268,28 @@ synchronizer.
      - levels
    * - 100G
      - 192 fakeregfile_128x64
-     - 262,952
-     - 85,440
-     - -221
+     - 192,532
+     - 78,684
+     - 273
      - 21
      - 1,303
      - 20
-     - ``dgram_q`` to ``s1_exit`` of the option parser, in ``flt_frag_tcp``
-     - 22
+     - ``header_q`` to ``s1_exit`` of the option walker, in ``flt_frag_tcp``
+     - 21
    * - 4 x 25G
      - 252 fakeregfile_128x64
-     - 479,765
-     - 132,122
-     - -290
+     - 409,367
+     - 125,105
+     - 258
      - 21
      - 1,303
      - 20
-     - ``dgram_q`` to ``event_q``, in ``flt_frag_tcp``
-     - 4
+     - ``s2_hdr`` of the option walker to ``event_q``, in ``flt_frag_tcp``
+     - 19
 
-Both builds fail setup in ``flt_frag_tcp`` (see Failing paths).
+Both builds meet setup. The netlist names two registers of ``flt_frag_tcp``
+after nets that they drive: ``header_q`` appears as ``event_d`` and the
+walker's ``s2_hdr`` as ``padded``.
 
 Units
 ~~~~~
@@ -594,15 +596,6 @@ gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
 
 Failing paths
 -------------
-
-``flt_toe`` fails by 221 ps in the 100G build and by 290 ps in the 4 x 25G
-build, both in ``flt_frag_tcp``. The 100G path runs from the datagram register
-``dgram_q`` through 22 levels into the first stage of the TCP option parser
-(``u_opts.s1_exit``). The 4 x 25G path runs from ``dgram_q`` through 4 levels
-into ``event_q``. Most of each path is a chain of buffers that synthesis builds
-for one high-fanout net, where each buffer drives about ten loads and the next
-buffer (28 buffer pairs and 1.9 ns in the 4 x 25G path). It was not worked
-on, so these are its only figures.
 
 ``flt_conn`` fails by 321 ps on the path from ``grant_valid_i`` to
 ``timer_ready_o``, through the event arbiter. An input-to-output path gets

@@ -191,7 +191,7 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | TSO transmit in the four-port build, grants in turn to ports 0 to 3 (unit level, before the per-port scheduler lists) | 28.2 Gb/s with 64 KiB grants, 97.3 Gb/s with 4 KiB | 100 Gb/s | `make test-tso` (`ports_1`) |
 | reassembly, in-order and last-first fragments | 2.02 cycles per fragment | one per two cycles | `make test-frag` |
 | reassembly with the hand-off of finished datagrams to the pass-through ring, 64-byte fragments | 3.04 cycles per fragment (3.06 in random order) | 3.58 cycles (64-byte frames at 100 Gb/s) | `make test-frag` (`rx_linerate_12`) |
-| reassembly with the descriptor table shared as at the top level, 64-byte fragments | 3.28 cycles per fragment in order, 3.52 reversed, 4.73 in random order | 3.58 cycles | `make test-frag` (`rx_shared_13`) |
+| reassembly with the descriptor table shared as at the top level, 64-byte fragments | 3.34 cycles per fragment in order, 3.53 reversed, 4.88 in random order | 3.58 cycles | `make test-frag` (`rx_shared_13`) |
 | out-of-order store, random events | one event per two cycles | one per two cycles | `make test-ooo` |
 | admission inside the buffer manager, pool of 1,024, c = 1 | one greedy connection 512, two 341 and 341 | half, a third each, within one buffer | `make test-bufmgr` (`admit_one`) |
 | admission inside the buffer manager, pool of 1,024, c = 1/4 and c = 8 | 205, two 171; 910, two 482 and 481 | cN/(1 + nc) within one buffer | `make test-bufmgr` (`admit_quarter`, `admit_eight`) |
@@ -210,8 +210,8 @@ Not measured yet: the reassembly rate at the top level (`b100_frag_rate` and `b4
 below) and the four-port transmit rate on 4,096 connections (it passed at 127.1 Gb/s but runs 641 s, so it
 has no run line). `make synth` figures are in doc/synth.rst. Every module of both builds is now in a run: the
 `flt_toe` run of each build takes the glue and the modules under no unit top, with the unit tops emptied,
-and cannot time paths that start or end at a unit port. On the present RTL it gives 262,952 cells, 192
-register-file macros and setup slack -221 ps in the 100G build, and 479,765 cells, 252 macros and -290 ps in
+and cannot time paths that start or end at a unit port. On the present RTL it gives 192,532 cells, 192
+register-file macros and setup slack 273 ps in the 100G build, and 409,367 cells, 252 macros and 258 ps in
 the 4 x 25G build, with recovery slack 1,303 ps and removal 20 ps in both (`make synth-flt_toe-100g`,
 `make synth-flt_toe-4x25g`). `flt_place` finishes synthesis in 101 minutes (469,022 cells, 309,440 µm², 896
 register-file macros, setup slack -689 ps from the issuer's distance to its issue queue,
@@ -228,10 +228,8 @@ Features not built or not complete:
   once they get there. A per-port count of granted bytes returned by egress would fix it (doc/sched.rst).
 - `make formal` covers the FIFOs only, and the eqy proof of M06 runs in the mutant stage. `make coverage`
   instruments `rtl/` only (`dv/coverage.vlt`). `make pnr` is not part of the project yet.
-- `make synth`: `flt_place` misses 533 MHz by 689 ps in the issuer and takes 101 minutes, `flt_conn`
-  misses it by 321 ps on `grant_valid_i` to `timer_ready_o`, and `flt_toe` misses it in `flt_frag_tcp` by
-  221 ps in the 100G build (`dgram_q` to the option parser) and by 290 ps in the 4 x 25G build (`dgram_q` to
-  `event_q`), mostly in a synthesized buffer chain of one high-fanout net. The `flt_toe` runs do not time the
+- `make synth`: `flt_place` misses 533 MHz by 689 ps in the issuer and takes 101 minutes, and `flt_conn`
+  misses it by 321 ps on `grant_valid_i` to `timer_ready_o`. The `flt_toe` runs do not time the
   glue logic between units, because the unit tops are emptied there. Of the placement table restructure (doc/place.rst,
   rows PT1 to PT5) the burst counts, record indices, releases by job index and the remove ticket are built;
   the mark and failure epochs with their revalidation scan and the slot free lists are not, so cancel, kill
@@ -258,7 +256,7 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
 - `toe/b100_rx_desc_ecc`: with peer resends on once the victim's island has settled, every stream completes
   and the victim pauses and resumes, but one pool ends one buffer short of its start. Not traced.
 - `frag/rx_shared_13`, `toe/b100_frag_rate`, `toe/b4x25_frag_rate`: with the descriptor table shared as at
-  the top level, random-order 64-byte fragments take 4.73 cycles against 3.58, because the table takes one
+  the top level, random-order 64-byte fragments take 4.88 cycles against 3.58, because the table takes one
   request a cycle and a hole-list fragment costs up to six. At the top level reassembly now keeps up on one
   port (no FIFO or reassembly drop), but the pass-through ring recorded one frame in 4.32 cycles with 16
   slots (792 of 1,050). The 32 slots now built and the four-port run have not been run at the top level. The

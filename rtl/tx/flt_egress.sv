@@ -15,13 +15,14 @@ module flt_egress #(
     input  flt_pkg::beat_t               in_beat_i [Classes],
 
     // MAC STREAMS
-    output logic [W*8-1:0] m_tdata      [N],
-    output logic [  W-1:0] m_tkeep      [N],
-    output logic [  N-1:0] m_tlast,
-    output logic [  N-1:0] m_tuser,
-    output logic [  N-1:0] m_tvalid,
-    input  logic [  N-1:0] m_tready,
-    output logic [  N-1:0] port_credit_o
+    output logic [W*8-1:0]              m_tdata      [N],
+    output logic [  W-1:0]              m_tkeep      [N],
+    output logic [  N-1:0]              m_tlast,
+    output logic [  N-1:0]              m_tuser,
+    output logic [  N-1:0]              m_tvalid,
+    input  logic [  N-1:0]              m_tready,
+    output logic [  N-1:0]              port_credit_o,
+    output logic [  N-1:0][Classes-1:0] port_left_o        // last beat of a frame taken by the MAC
 );
 
   import flt_pkg::*;
@@ -48,12 +49,14 @@ module flt_egress #(
     count_t              bytes;
     logic                last;
     port_t               port;
+    class_t              source;
   } out_t;
 
   typedef struct packed {
     logic [BeatBits-1:0] data;
     count_t              bytes;
     logic                last;
+    class_t              source;
   } mac_t;
 
   typedef struct packed {
@@ -62,6 +65,7 @@ module flt_egress #(
     logic                first;
     logic                last;
     port_t               port;
+    class_t              source;
   } stage_t;
 
   // The single-port build ignores the port field
@@ -139,11 +143,12 @@ module flt_egress #(
 
   // Padding and byte masking
   always_comb begin
-    arb_d.bytes = taken.bytes;
-    arb_d.last  = taken.last;
-    arb_d.first = opening;
-    arb_d.port  = opening ? taken.port : port_q;
-    arb_d.data  = taken.data & byte_mask(taken.bytes);
+    arb_d.bytes  = taken.bytes;
+    arb_d.last   = taken.last;
+    arb_d.first  = opening;
+    arb_d.port   = opening ? taken.port : port_q;
+    arb_d.source = selected;
+    arb_d.data   = taken.data & byte_mask(taken.bytes);
     if (taken.last && opening) begin
       arb_d.bytes = count_t'(BeatBytes);
       arb_d.last  = 1'b0;
@@ -156,6 +161,7 @@ module flt_egress #(
       arb_d.bytes = count_t'(SecondBeatMin);
       arb_d.last = 1'b1;
       arb_d.port = port_q;
+      arb_d.source = class_q;
     end
   end
 
@@ -242,10 +248,11 @@ module flt_egress #(
   logic head_valid;
   logic head_pop;
 
-  assign queued.data  = arb_q.data;
-  assign queued.bytes = arb_q.bytes;
-  assign queued.last  = arb_q.last;
-  assign queued.port  = arb_q.port;
+  assign queued.data   = arb_q.data;
+  assign queued.bytes  = arb_q.bytes;
+  assign queued.last   = arb_q.last;
+  assign queued.port   = arb_q.port;
+  assign queued.source = arb_q.source;
 
   flt_fifo #(
       .T    (out_t),
@@ -271,6 +278,7 @@ module flt_egress #(
   count_t        spill_bytes_q;
   logic   [31:0] spill_data_q;
   port_t         spill_port_q;
+  class_t        spill_source_q;
   // The single-port build leaves the port field of the output beat unused
   // verilator lint_off UNUSEDSIGNAL
   out_t          out_beat;
@@ -306,6 +314,7 @@ module flt_egress #(
       out_beat.bytes = spill_bytes_q;
       out_beat.last = 1'b1;
       out_beat.port = spill_port_q;
+      out_beat.source = spill_source_q;
       out_valid = 1'b1;
     end else if (head_valid && !head.last) begin
       out_valid = in_frame_q || fcs_valid || 32'(data_count) >= StartBeats;
@@ -336,9 +345,10 @@ module flt_egress #(
 
   always_ff @(posedge clk_i) begin
     if (fcs_pop && !fits) begin
-      spill_bytes_q <= head.bytes + count_t'(4) - count_t'(BeatBytes);
-      spill_data_q  <= fcs >> (8 * (count_t'(BeatBytes) - head.bytes));
-      spill_port_q  <= head.port;
+      spill_bytes_q  <= head.bytes + count_t'(4) - count_t'(BeatBytes);
+      spill_data_q   <= fcs >> (8 * (count_t'(BeatBytes) - head.bytes));
+      spill_port_q   <= head.port;
+      spill_source_q <= head.source;
     end
   end
 
@@ -351,6 +361,7 @@ module flt_egress #(
     assign in_mac.data = out_beat.data;
     assign in_mac.bytes = out_beat.bytes;
     assign in_mac.last = out_beat.last;
+    assign in_mac.source = out_beat.source;
     assign port_credit_o = '1;
 
     flt_skid #(
@@ -373,6 +384,8 @@ module flt_egress #(
       for (int unsigned i = 0; i < BeatBytes; i++) begin
         m_tkeep[0][i] = i < mac_beat.bytes;
       end
+      port_left_o = '0;
+      port_left_o[0][mac_beat.source] = m_tvalid[0] && m_tready[0] && mac_beat.last;
     end
   end else begin : g_ports
     logic        [N-1:0] port_ready;
@@ -428,6 +441,8 @@ module flt_egress #(
           .in_data_i  (out_beat.data),
           .in_bytes_i (out_beat.bytes),
           .in_last_i  (out_beat.last),
+          .in_source_i(out_beat.source),
+          .left_o     (port_left_o[p]),
           .m_tdata    (m_tdata[p]),
           .m_tkeep    (m_tkeep[p]),
           .m_tlast    (m_tlast[p]),

@@ -3,7 +3,9 @@ module flt_egress_port #(
     parameter flt_pkg::cfg_t CFG = flt_pkg::CFG_4X25G,
     parameter int unsigned FIFO_DEPTH = 512,  // beats
     parameter int unsigned MAX_FRAME_BEATS = flt_pkg::EgressMaxBeats,
-    localparam int unsigned W = CFG.port_bytes
+    localparam int unsigned W = CFG.port_bytes,
+    localparam int unsigned Classes = flt_pkg::EgressClasses,
+    localparam int unsigned ClassBits = $clog2(Classes)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,6 +20,8 @@ module flt_egress_port #(
     input  logic [flt_pkg::BeatBits-1:0] in_data_i,
     input  logic [                  5:0] in_bytes_i,
     input  logic                         in_last_i,
+    input  logic [        ClassBits-1:0] in_source_i,  // egress class of the frame
+    output logic [          Classes-1:0] left_o,       // last beat taken by the MAC, by class
 
     output logic [W*8-1:0] m_tdata,
     output logic [  W-1:0] m_tkeep,
@@ -36,15 +40,17 @@ module flt_egress_port #(
   localparam int unsigned CreditLimit = FIFO_DEPTH - MAX_FRAME_BEATS;
 
   typedef struct packed {
-    logic [BeatBits-1:0] data;
-    logic [5:0]          bytes;
-    logic                last;
+    logic [BeatBits-1:0]  data;
+    logic [5:0]           bytes;
+    logic                 last;
+    logic [ClassBits-1:0] source;
   } entry_t;
 
   typedef struct packed {
-    logic [W*8-1:0] data;
-    logic [W-1:0]   keep;
-    logic           last;
+    logic [W*8-1:0]       data;
+    logic [W-1:0]         keep;
+    logic                 last;
+    logic [ClassBits-1:0] source;
   } word_t;
 
   // BEAT FIFO
@@ -54,9 +60,10 @@ module flt_egress_port #(
   logic                   head_pop;
   logic   [CountBits-1:0] count;
 
-  assign in_entry.data  = in_data_i;
-  assign in_entry.bytes = in_bytes_i;
-  assign in_entry.last  = in_last_i;
+  assign in_entry.data   = in_data_i;
+  assign in_entry.bytes  = in_bytes_i;
+  assign in_entry.last   = in_last_i;
+  assign in_entry.source = in_source_i;
 
   flt_fifo #(
       .T    (entry_t),
@@ -115,10 +122,11 @@ module flt_egress_port #(
   word_t                mac_word;
 
   always_comb begin
-    remaining = head.bytes - 6'(word_q * W);
-    word_last = remaining <= 6'(W);
-    word.data = head.data[word_q*W*8+:W*8];
-    word.last = head.last && word_last;
+    remaining   = head.bytes - 6'(word_q * W);
+    word_last   = remaining <= 6'(W);
+    word.data   = head.data[word_q*W*8+:W*8];
+    word.last   = head.last && word_last;
+    word.source = head.source;
     for (int unsigned i = 0; i < W; i++) begin
       word.keep[i] = i < remaining;
     end
@@ -148,6 +156,11 @@ module flt_egress_port #(
   assign m_tkeep = mac_word.keep;
   assign m_tlast = mac_word.last;
   assign m_tuser = 1'b0;
+
+  always_comb begin
+    left_o = '0;
+    left_o[mac_word.source] = m_tvalid && m_tready && mac_word.last;
+  end
 
   // ASSERTIONS
   fifo_no_overflow :

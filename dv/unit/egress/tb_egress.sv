@@ -59,6 +59,7 @@ module tb_egress #(
   logic           [      N-1:0] m_tvalid;
   logic           [      N-1:0] m_tready;
   logic           [      N-1:0] port_credit;
+  logic [N-1:0][Classes-1:0] port_left;
 
   always #1 clk = ~clk;
 
@@ -76,7 +77,8 @@ module tb_egress #(
       .m_tuser      (m_tuser),
       .m_tvalid     (m_tvalid),
       .m_tready     (m_tready),
-      .port_credit_o(port_credit)
+      .port_credit_o(port_credit),
+      .port_left_o  (port_left)
   );
 
   // TEST STATE
@@ -92,6 +94,7 @@ module tb_egress #(
   frame_c       expected          [      N] [$];
   byte unsigned received          [      N] [$];
   int           frames_out = 0;
+  int           frames_left = 0;
   int           credit_waits = 0;
   longint       release_cycle = 0;
   longint in_first = -1, in_last = -1, out_first = -1, out_last = -1;
@@ -211,8 +214,16 @@ module tb_egress #(
   end
 
   // SINKS
+  // Each frame's last beat taken by the MAC is reported once, under the class that sent it.
   always @(posedge clk) begin
     for (int p = 0; p < N; p++) begin
+      logic [Classes-1:0] want_left;
+      want_left = '0;
+      if (rst_n && m_tvalid[p] && m_tready[p] && m_tlast[p] && expected[p].size() != 0)
+        want_left[expected[p][0].cls] = 1'b1;
+      if (rst_n && port_left[p] != want_left)
+        fail($sformatf("port %0d frame-left report 0x%h, expected 0x%h", p, port_left[p], want_left));
+      if (rst_n && port_left[p] != '0) frames_left++;
       if (!rst_n) begin
         received[p].delete();
         continue;
@@ -395,6 +406,8 @@ module tb_egress #(
       frames_out = 0;
     end
 
+    $display("%0d frames reported as left the MAC", frames_left);
+    if (frames_left == 0) fail("no frame reported as left the MAC");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

@@ -1390,6 +1390,7 @@ module flt_toe
 
   // SCHEDULER
   logic [Ports-1:0] port_credit;
+  logic [Ports-1:0][EgressClasses-1:0] port_left;
   logic job_valid;
   logic job_ready;
   flt_tso_pkg::tso_grant_t job;
@@ -1497,6 +1498,7 @@ module flt_toe
       .retx_out_valid_o   (egress_valid[EG_RTX]),
       .retx_out_ready_i   (egress_ready[EG_RTX]),
       .retx_out_beat_o    (egress_beat[EG_RTX]),
+      .port_left_i        (port_left),
       .err_valid_o        (segment_error_valid),
       .err_ready_i        (segment_error_ready),
       .err_o              (segment_error),
@@ -1574,7 +1576,8 @@ module flt_toe
       .m_tuser      (m_tx_tuser),
       .m_tvalid     (m_tx_tvalid),
       .m_tready     (m_tx_tready),
-      .port_credit_o(port_credit)
+      .port_credit_o(port_credit),
+      .port_left_o  (port_left)
   );
 
   for (genvar port = 0; port < Ports; port++) begin : g_tx_port

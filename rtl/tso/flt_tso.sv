@@ -56,6 +56,14 @@ module flt_tso #(
     output flt_pkg::conn_ref_t        departed_conn_o,
     output flt_pkg::seq_t             departed_ack_o,
     output logic               [15:0] departed_window_o,
+    output logic               [15:0] departed_part_o,
+
+    // FRAMES OF THE OTHER PATH WHOSE FIRST BEAT WAS TAKEN
+    input logic                      passed_valid_i,
+    input flt_pkg::conn_ref_t        passed_conn_i,
+    input flt_pkg::seq_t             passed_ack_i,
+    input logic               [15:0] passed_window_i,
+    input logic               [15:0] passed_part_i,
 
     // HOST READS
     output logic    rd_req_valid_o,
@@ -68,6 +76,7 @@ module flt_tso #(
     output logic           out_valid_o,
     input  logic           out_ready_i,
     output flt_pkg::beat_t out_beat_o,
+    input  logic [CFG.num_ports-1:0] port_left_i,  // last beat of a frame taken by each MAC port
 
     // READ ERRORS
     output logic                    err_valid_o,
@@ -86,7 +95,7 @@ module flt_tso #(
 
   localparam int unsigned GrantCountBits = GrantSlotBits + 1;
   localparam int unsigned HdrPipe = 4;
-  localparam int unsigned FrameCountBits = 4;  // frames decided and not yet left stay below 16
+  localparam int unsigned FrameCountBits = 10;  // frames of a port decided and not yet left stay below 512
   localparam int unsigned DrainDepth = 4;
 
   typedef logic [SegSlotBits-1:0] slot_t;
@@ -518,6 +527,12 @@ module flt_tso #(
       .departed_conn_o    (departed_conn_o),
       .departed_ack_o     (departed_ack_o),
       .departed_window_o  (departed_window_o),
+      .departed_part_o    (departed_part_o),
+      .passed_valid_i     (passed_valid_i),
+      .passed_conn_i      (passed_conn_i),
+      .passed_ack_i       (passed_ack_i),
+      .passed_window_i    (passed_window_i),
+      .passed_part_i      (passed_part_i),
       .seg_valid_i        (seg_valid_q),
       .seg_i              (seg_q),
       .status_i           (emit_status),
@@ -546,25 +561,47 @@ module flt_tso #(
   );
 
   // CONTEXT WRITE DRAIN
-  // Frames leave in decision order, so a write is done once as many frames
-  // have left as had been decided up to its cycle. Segments decided later
-  // see the cancel and are dropped.
+  // The frames of one MAC port leave it in decision order, so a write is done
+  // once every port has sent as many frames as had been decided for it up to
+  // the write's cycle. Ports drain at their own rates, so each has its own
+  // count. Segments decided later see the cancel and are dropped.
+  localparam int unsigned Ports = CFG.num_ports;
+
+  typedef logic [Ports-1:0][FrameCountBits-1:0] frame_counts_t;
+
   typedef struct packed {
-    conn_id_t                  conn;
-    logic [FrameCountBits-1:0] mark;
+    conn_id_t      conn;
+    frame_counts_t mark;
   } drain_t;
 
-  logic   [FrameCountBits-1:0] decided_q;
-  logic   [FrameCountBits-1:0] left_q;
-  logic                        frame_left;
-  logic                        drain_valid;
-  logic                        drain_pop;
-  drain_t                      drain_in;
-  drain_t                      drain_head;
+  port_t                     grant_port_q [GrantSlots];
+  port_t                     decided_port;
+  frame_counts_t             decided_q;
+  frame_counts_t             decided_next;
+  frame_counts_t             left_q;
+  logic          [Ports-1:0] port_reached;
+  logic                      drain_valid;
+  logic                      drain_pop;
+  drain_t                    drain_in;
+  drain_t                    drain_head;
 
-  assign frame_left = out_valid_o && out_ready_i && out_beat_o.last;
-  assign drain_in   = '{conn: ctx_wr_conn_i, mark: decided_q + FrameCountBits'(hdr_rd_en)};
-  assign drain_pop  = drain_valid && left_q == drain_head.mark;
+  always_ff @(posedge clk_i) begin
+    if (hdr_valid) grant_port_q[hdr_slot_q[HdrPipe-1]] <= hdr.port;
+  end
+
+  assign decided_port = Ports == 1 ? '0 : grant_port_q[hdr_rd_addr];
+
+  always_comb begin
+    for (int unsigned p = 0; p < Ports; p++) begin
+      logic [FrameCountBits-1:0] ahead;
+      decided_next[p] = decided_q[p] + FrameCountBits'(hdr_rd_en && decided_port == port_t'(p));
+      ahead = left_q[p] - drain_head.mark[p];
+      port_reached[p] = !ahead[FrameCountBits-1];
+    end
+  end
+
+  assign drain_in  = '{conn: ctx_wr_conn_i, mark: decided_next};
+  assign drain_pop = drain_valid && &port_reached;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -572,8 +609,10 @@ module flt_tso #(
       left_q     <= '0;
       ctx_done_o <= 1'b0;
     end else begin
-      decided_q  <= decided_q + FrameCountBits'(hdr_rd_en);
-      left_q     <= left_q + FrameCountBits'(frame_left);
+      decided_q <= decided_next;
+      for (int unsigned p = 0; p < Ports; p++) begin
+        left_q[p] <= left_q[p] + FrameCountBits'(port_left_i[p]);
+      end
       ctx_done_o <= drain_pop;
     end
   end
@@ -639,9 +678,11 @@ module flt_tso #(
     (grant_valid_i |-> 32'(grant_i.conn.id) < CFG.conn_count)
     and (ctx_wr_valid_i |-> 32'(ctx_wr_conn_i) < CFG.conn_count));
 
-  frames_open_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    FrameCountBits'(decided_q - left_q) < FrameCountBits'(8));
+  for (genvar p = 0; p < Ports; p++) begin : g_port_checks
+    frames_open_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      FrameCountBits'(decided_q[p] - left_q[p]) < FrameCountBits'(1 << (FrameCountBits - 1)));
+  end
 
   resume_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -37,6 +37,14 @@ module flt_tso_emit #(
     output flt_pkg::conn_ref_t        departed_conn_o,
     output flt_pkg::seq_t             departed_ack_o,
     output logic               [15:0] departed_window_o,
+    output logic               [15:0] departed_part_o,      // ACK number and window summed
+
+    // FRAMES OF THE OTHER PATH WHOSE FIRST BEAT WAS TAKEN
+    input logic                      passed_valid_i,
+    input flt_pkg::conn_ref_t        passed_conn_i,
+    input flt_pkg::seq_t             passed_ack_i,
+    input logic               [15:0] passed_window_i,
+    input logic               [15:0] passed_part_i,
 
     // HEADER TABLE READ
     output logic                                                   hdr_rd_en_o,
@@ -85,6 +93,14 @@ module flt_tso_emit #(
     plain    = {1'b0, sum[15:0]} + 17'(sum[AccBits-1:16]);
     plus_one = sum[15:0] + 16'(sum[AccBits-1:16]) + 16'd1;
     return ~(plain[16] ? plus_one : plain[15:0]);
+  endfunction
+
+  function automatic logic [15:0] fold(logic [AccBits-1:0] sum);
+    logic [16:0] plain;
+    logic [15:0] plus_one;
+    plain    = {1'b0, sum[15:0]} + 17'(sum[AccBits-1:16]);
+    plus_one = sum[15:0] + 16'(sum[AccBits-1:16]) + 16'd1;
+    return plain[16] ? plus_one : plain[15:0];
   endfunction
 
   // Stores a network-order field at a byte offset of a wire-order header
@@ -293,6 +309,8 @@ module flt_tso_emit #(
   logic     [       15:0] p3a_window_q;
   logic                   p3a_report_q;  // return the ACK sent to placement
   logic     [        3:0] p3a_tag_q;
+  logic     [       15:0] p3a_base_q;  // TCP sum without the ACK number and window
+  logic     [AccBits-1:0] p3a_part_q;
 
   always_ff @(posedge clk_i) begin
     if (p3_valid_q) begin
@@ -308,6 +326,9 @@ module flt_tso_emit #(
       p3a_window_q  <= answer_window;
       p3a_report_q  <= answer_used;
       p3a_tag_q     <= ack_answer_i.tag;
+      p3a_base_q    <= fold(p3_tcp_acc_q);
+      p3a_part_q    <= AccBits'(answer_ack[31:16]) + AccBits'(answer_ack[15:0])
+                       + AccBits'(answer_window);
     end
   end
 
@@ -328,6 +349,8 @@ module flt_tso_emit #(
   logic     [       15:0] p4_window_q;
   logic                   p4_report_q;
   logic     [        3:0] p4_tag_q;
+  logic     [       15:0] p4_base_q;
+  logic     [       15:0] p4_part_q;
 
   always_ff @(posedge clk_i) begin
     if (p3a_valid_q) begin
@@ -343,6 +366,8 @@ module flt_tso_emit #(
       p4_window_q   <= p3a_window_q;
       p4_report_q   <= p3a_report_q;
       p4_tag_q      <= p3a_tag_q;
+      p4_base_q     <= p3a_base_q;
+      p4_part_q     <= fold(p3a_part_q);
     end
   end
 
@@ -447,9 +472,14 @@ module flt_tso_emit #(
   typedef struct packed {
     logic        report;
     conn_ref_t   conn;
-    seq_t        ack;
+    seq_t        answer;  // placement's ACK number, returned with its tag
+    seq_t        ack;     // ACK number and window for the wire
     logic [15:0] window;
     logic [3:0]  tag;
+    logic [15:0] base;    // TCP sum without the ACK number and window
+    logic [15:0] part;    // ACK number and window summed
+    logic [15:0] csum;
+    logic [5:0]  tcp;     // TCP header offset
   } sent_ack_t;
 
   localparam int unsigned SentPtrBits = $clog2(SentDepth);
@@ -482,15 +512,96 @@ module flt_tso_emit #(
     end
   end
 
+  // OVERTAKEN BY THE OTHER PATH
+  // The egress sends retransmissions first, so a frame of the other path
+  // decided later, with newer values, can leave first. A waiting record of
+  // the connection then takes those values, and the header is patched on its
+  // way out with the checksum updated by RFC 1624. The report comes a cycle
+  // after the other frame's first beat, while the egress is still taking that
+  // frame, so it reaches the record before this frame's first beat.
+  logic [SentDepth-1:0] overtaken;
+  logic [5:0] p4_tcp;
+
+  assign p4_tcp = 6'(p4_hdr_q.l3_offset) + (p4_hdr_q.ipv6 ? 6'd40 : 6'd20);
+
+  always_comb begin
+    for (int unsigned i = 0; i < SentDepth; i++) begin
+      overtaken[i] = sent_used_q[i] && passed_valid_i && passed_conn_i == sent_q[i].conn
+                     && ack_fields_ahead(passed_ack_i, passed_window_i, sent_q[i].ack,
+                                         sent_q[i].window);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (p4_valid_q) begin
-      sent_q[sent_tail_q] <= '{
-          report: p4_report_q,
-          conn: p4_seg_q.conn,
-          ack: p4_ack_q,
-          window: p4_window_q,
-          tag: p4_tag_q
+    for (int unsigned i = 0; i < SentDepth; i++) begin
+      if (p4_valid_q && sent_tail_q == SentPtrBits'(i)) begin
+        sent_q[i] <= '{
+            report: p4_report_q,
+            conn: p4_seg_q.conn,
+            answer: p4_ack_q,
+            ack: p4_ack_q,
+            window: p4_window_q,
+            tag: p4_tag_q,
+            base: p4_base_q,
+            part: p4_part_q,
+            csum: p4_tcp_csum_q,
+            tcp: p4_tcp
+        };
+      end else if (overtaken[i]) begin
+        sent_q[i].ack    <= passed_ack_i;
+        sent_q[i].window <= passed_window_i;
+        sent_q[i].part   <= passed_part_i;
+        sent_q[i].csum   <= ~fold(AccBits'(sent_q[i].base) + AccBits'(passed_part_i));
+      end
+    end
+  end
+
+  // HEADER PATCH
+  // The ACK number, window and checksum of the record are written over beats
+  // 1 and 2 as they leave, which covers every header layout.
+  logic  [            1:0] out_index_q;  // beat of the frame at the output, 3 past the patch
+  logic  [ 2*BeatBits-1:0] patch_data_q;
+  logic  [2*BeatBytes-1:0] patch_lanes_q;
+  beat_t                   queued_beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_index_q <= '0;
+    else if (out_valid_o && out_ready_i) begin
+      if (out_beat_o.last) out_index_q <= '0;
+      else if (out_index_q != 2'd3) out_index_q <= out_index_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_taken) begin
+      logic [79:0] field;  // bytes 8 to 17 of the TCP header, byte 8 in bits [7:0]
+      logic [ 6:0] shift;
+      field = {
+        sent_q[sent_head_q].csum[7:0],
+        sent_q[sent_head_q].csum[15:8],
+        sent_q[sent_head_q].window[7:0],
+        sent_q[sent_head_q].window[15:8],
+        16'h0,
+        sent_q[sent_head_q].ack[7:0],
+        sent_q[sent_head_q].ack[15:8],
+        sent_q[sent_head_q].ack[23:16],
+        sent_q[sent_head_q].ack[31:24]
       };
+      shift = 7'(sent_q[sent_head_q].tcp) + 7'd8 - 7'(BeatBytes);
+      patch_data_q  <= (2 * BeatBits)'(field) << (8 * shift);
+      patch_lanes_q <= (2 * BeatBytes)'(10'b11_1100_1111) << shift;
+    end
+  end
+
+  always_comb begin
+    logic [ BeatBits-1:0] patch_beat;
+    logic [BeatBytes-1:0] patch_lanes;
+    patch_beat  = out_index_q == 2'd2 ? patch_data_q[BeatBits+:BeatBits] : patch_data_q[BeatBits-1:0];
+    patch_lanes = out_index_q == 2'd2 ? patch_lanes_q[BeatBytes+:BeatBytes] : patch_lanes_q[BeatBytes-1:0];
+    if (out_index_q != 2'd1 && out_index_q != 2'd2) patch_lanes = '0;
+    out_beat_o = queued_beat;
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      if (patch_lanes[i]) out_beat_o.data[8*i+:8] = patch_beat[8*i+:8];
     end
   end
 
@@ -503,7 +614,7 @@ module flt_tso_emit #(
     if (first_taken) begin
       ack_sent_o      <= '0;
       ack_sent_o.conn <= sent_q[sent_head_q].conn;
-      ack_sent_o.ack  <= sent_q[sent_head_q].ack;
+      ack_sent_o.ack  <= sent_q[sent_head_q].answer;
       ack_sent_o.tag  <= sent_q[sent_head_q].tag;
       sent_conn_o     <= sent_q[sent_head_q].conn.id;
     end
@@ -519,6 +630,7 @@ module flt_tso_emit #(
       departed_conn_o   <= sent_q[sent_head_q].conn;
       departed_ack_o    <= sent_q[sent_head_q].ack;
       departed_window_o <= sent_q[sent_head_q].window;
+      departed_part_o   <= sent_q[sent_head_q].part;
     end
   end
 
@@ -704,7 +816,7 @@ module flt_tso_emit #(
       .in_data_i  (out_in),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_data_o (out_beat_o),
+      .out_data_o (queued_beat),
       .count_o    (out_count)
   );
 

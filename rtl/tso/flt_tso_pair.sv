@@ -78,6 +78,9 @@ module flt_tso_pair #(
     input  logic           retx_out_ready_i,
     output flt_pkg::beat_t retx_out_beat_o,
 
+    // FRAMES THAT LEFT THE MAC PORTS, BY EGRESS CLASS
+    input logic [CFG.num_ports-1:0][flt_pkg::EgressClasses-1:0] port_left_i,
+
     // READ ERRORS OF BOTH PATHS
     output logic                    err_valid_o,
     input  logic                    err_ready_i,
@@ -137,6 +140,8 @@ module flt_tso_pair #(
   ack_sent_t              sent_ack       [Paths];
   logic       [Paths-1:0] order_busy;
   logic       [Paths-1:0] order_hold;
+  logic [Paths-1:0][15:0] departed_part;
+  logic [Paths-1:0][CFG.num_ports-1:0] left;
 
   assign grant_valid[NewPath]  = grant_valid_i;
   assign grant_valid[RetxPath] = retx_grant_valid_i;
@@ -171,6 +176,11 @@ module flt_tso_pair #(
   assign retx_sent_conn_o      = sent_conn[RetxPath];
   assign retx_stale_o          = stale[RetxPath];
   assign retx_refused_o        = refused[RetxPath];
+
+  for (genvar q = 0; q < CFG.num_ports; q++) begin : g_left
+    assign left[NewPath][q]  = port_left_i[q][EG_NEW];
+    assign left[RetxPath][q] = port_left_i[q][EG_RTX];
+  end
 
   // CONTEXT WRITES GO TO BOTH PATHS
   assign ctx_wr_ready_o        = &ctx_ready;
@@ -216,6 +226,12 @@ module flt_tso_pair #(
         .departed_conn_o    (departed_conn_o[p]),
         .departed_ack_o     (departed_ack_o[p]),
         .departed_window_o  (departed_window_o[p]),
+        .departed_part_o    (departed_part[p]),
+        .passed_valid_i     (departed_valid_o[Paths-1-p]),
+        .passed_conn_i      (departed_conn_o[Paths-1-p]),
+        .passed_ack_i       (departed_ack_o[Paths-1-p]),
+        .passed_window_i    (departed_window_o[Paths-1-p]),
+        .passed_part_i      (departed_part[Paths-1-p]),
         .tpl_rd_valid_o     (tpl_valid[p]),
         .tpl_rd_ready_i     (tpl_ready[p]),
         .tpl_rd_conn_o      (tpl_conn[p]),
@@ -229,6 +245,7 @@ module flt_tso_pair #(
         .out_valid_o        (beat_valid[p]),
         .out_ready_i        (beat_ready[p]),
         .out_beat_o         (beat[p]),
+        .port_left_i        (left[p]),
         .err_valid_o        (err_valid[p]),
         .err_ready_i        (err_ready[p]),
         .err_o              (err[p]),
@@ -338,7 +355,8 @@ module flt_tso_pair #(
 
   // CONTEXT WRITE DONE
   // Both paths report their writes in write order. The second report of each
-  // write gives the done pulse.
+  // write gives the done pulse. Reports that meet in one cycle can be of two
+  // writes, when one path is ahead, and the pulse then names the older.
   logic     [DoneCountBits-1:0] early_q   [Paths];  // reports not yet matched by the other path
   logic                         done;
   conn_id_t                     done_conn;
@@ -348,6 +366,7 @@ module flt_tso_pair #(
     done_conn = ctx_done_conn[NewPath];
     if (&ctx_done) begin
       done = 1'b1;
+      if (early_q[NewPath] != '0) done_conn = ctx_done_conn[RetxPath];
     end else if (ctx_done[NewPath] && early_q[RetxPath] != '0) begin
       done = 1'b1;
     end else if (ctx_done[RetxPath] && early_q[NewPath] != '0) begin
@@ -402,7 +421,8 @@ module flt_tso_pair #(
 
   done_same_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    &ctx_done |-> ctx_done_conn[NewPath] == ctx_done_conn[RetxPath]);
+    &ctx_done && early_q[NewPath] == '0 && early_q[RetxPath] == '0
+    |-> ctx_done_conn[NewPath] == ctx_done_conn[RetxPath]);
 
   lookup_in_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lookup_valid & ~lookup_ready) == '0);

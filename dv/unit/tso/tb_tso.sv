@@ -73,7 +73,8 @@ module tb_tso #(
   logic                         retx_rd_req_ready;
   axi_rd_req_t                  retx_rd_req;
   logic                         retx_out_valid;
-  logic                         retx_out_ready = 1'b0;
+  logic                         retx_out_ready;
+  logic                         retx_ready_draw = 1'b0;
   beat_t                        retx_out_beat;
   logic                         retx_sent;
   conn_id_t                     retx_sent_conn;
@@ -113,6 +114,7 @@ module tb_tso #(
   conn_ref_t       [       1:0] departed_conn;
   seq_t            [       1:0] departed_ack;
   window_t         [       1:0] departed_window;
+  logic [CFG.num_ports-1:0][EgressClasses-1:0] port_left = '0;
 
   flt_tso_pair #(
       .CFG(CFG)
@@ -168,6 +170,7 @@ module tb_tso #(
       .out_valid_o        (out_valid),
       .out_ready_i        (out_ready),
       .out_beat_o         (out_beat),
+      .port_left_i        (port_left),
       .retx_out_valid_o   (retx_out_valid),
       .retx_out_ready_i   (retx_out_ready),
       .retx_out_beat_o    (retx_out_beat),
@@ -287,6 +290,8 @@ module tb_tso #(
   int tpl_percent = 100;
   int err_percent = 100;
   int grant_gap_percent = 0;
+  bit overtake_on = 0;  // one connection on both paths behind a one-frame egress
+  int overtake_pick_q = -1;  // path whose beats the egress takes in this cycle
   int frames_checked = 0;
   int payload_checked = 0;
   int sent_pulses = 0;
@@ -310,6 +315,7 @@ module tb_tso #(
   longint retx_taken_cycle = 0;
   longint retx_frame_cycle = 0;
   int ctx_written[$];  // context writes awaiting their done pulse
+  longint ctx_written_cycle[$];
   int ctx_done_pulses = 0;
   bit grant_expected[$];  // grant creates frames (not stale, not refused)
 
@@ -433,21 +439,75 @@ module tb_tso #(
     reset_seen_q = !rst_n;
   end
 
+  // MAC PORTS
+  // The frames of each path leave the MAC in order, up to mac_delay cycles
+  // after their last beat was taken, and are reported one cycle later.
+  typedef struct {
+    longint due;
+    int     conn;
+    longint first;  // cycle of the first beat
+  } mac_frame_t;
+
+  int         mac_delay = 0;
+  mac_frame_t mac_queue  [2][$];
+
+  function automatic void mac_push(int path, int c, longint first);
+    longint due;
+    // No draw without a delay, so runs without one keep their random sequence
+    due = mac_delay == 0 ? cycle : cycle + longint'($urandom_range(mac_delay));
+    if (mac_queue[path].size() != 0 && mac_queue[path][$].due >= due)
+      due = mac_queue[path][$].due + 1;
+    mac_queue[path].push_back('{due, c, first});
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mac_queue[0].delete();
+      mac_queue[1].delete();
+      port_left <= '0;
+    end else begin
+      logic [CFG.num_ports-1:0][EgressClasses-1:0] left;
+      left = '0;
+      for (int p = 0; p < 2; p++) begin
+        if (mac_queue[p].size() != 0 && mac_queue[p][0].due <= cycle) begin
+          left[0][p == 0 ? EG_NEW : EG_RTX] = 1'b1;
+          void'(mac_queue[p].pop_front());
+        end
+      end
+      port_left <= left;
+    end
+  end
+
   // CONTEXT WRITE DONE
   // One pulse per write, in write order. Frames of an older generation may
   // still leave before it, never after it.
   always @(posedge clk) begin
-    if (rst_n && ctx_valid && ctx_ready) ctx_written.push_back(int'(ctx_conn));
+    if (rst_n && ctx_valid && ctx_ready) begin
+      ctx_written.push_back(int'(ctx_conn));
+      ctx_written_cycle.push_back(cycle);
+    end
     if (rst_n && ctx_done) begin
       int c;
+      longint written_cycle;
       expect_t kept[$];
       ctx_done_pulses++;
       if (ctx_written.size() == 0) begin
         fail($sformatf("context done for connection %0d without a write", ctx_done_conn));
       end else begin
         c = ctx_written.pop_front();
+        written_cycle = ctx_written_cycle.pop_front();
         if (int'(ctx_done_conn) != c)
           fail($sformatf("context done for connection %0d, expected %0d", ctx_done_conn, c));
+        for (int p = 0; p < 2; p++) begin
+          foreach (mac_queue[p][i]) begin
+            if (mac_queue[p][i].conn == c && mac_queue[p][i].first < written_cycle)
+              fail($sformatf(
+                   "context done for connection %0d before its frame started at cycle %0d left the MAC",
+                   c,
+                   mac_queue[p][i].first
+                   ));
+          end
+        end
         kept.delete();
         if (expected.exists(c)) begin
           foreach (expected[c][i]) if (!expected[c][i].optional) kept.push_back(expected[c][i]);
@@ -488,7 +548,7 @@ module tb_tso #(
         tso_ack_answer_t port;
         c = int'(lookup_pipe[1].id);
         if (!place_ack.exists(c)) place_ack[c] = $urandom;
-        place_ack[c] += 32'($urandom_range(0, 3000));
+        place_ack[c] += 32'($urandom_range(overtake_on ? 1 : 0, 3000));
         a.match  = $urandom_range(99) < match_percent;
         a.known  = $urandom_range(99) < known_percent;
         a.ack    = place_ack[c];
@@ -526,7 +586,7 @@ module tb_tso #(
     if (rst_n && out_valid && out_ready && out_beat.first && retx_out_valid && retx_out_ready
         && retx_out_beat.first)
       first_beats_together++;
-    if (rst_n && ack_sent_valid) begin
+    if (rst_n && ack_sent_valid && !overtake_on) begin
       int c;
       bit found;
       c = int'(ack_sent.conn.id);
@@ -676,6 +736,34 @@ module tb_tso #(
 
   function automatic logic [31:0] get32(ref byte_q_t q, input int offset);
     return {q[offset], q[offset+1], q[offset+2], q[offset+3]};
+  endfunction
+
+  // Offset of the IP header, behind the tags
+  function automatic int frame_l3(ref byte_q_t q);
+    int l3;
+    int ether;
+    l3 = 12;
+    ether = get16(q, l3);
+    while (ether == 'h8100 || ether == 'h88A8 || ether == 'h9100) begin
+      l3 += 4;
+      ether = get16(q, l3);
+    end
+    return l3 + 2;
+  endfunction
+
+  // Offset of the TCP header, or -1 for a frame that is not IP
+  function automatic int frame_l4(ref byte_q_t q);
+    int l3;
+    l3 = frame_l3(q);
+    if (get16(q, l3 - 2) == 'h86DD) return l3 + 40;
+    if (get16(q, l3 - 2) == 'h0800) return l3 + 20;
+    return -1;
+  endfunction
+
+  function automatic int frame_conn(ref byte_q_t q);
+    int l4;
+    l4 = frame_l4(q);
+    return l4 < 0 ? -1 : get16(q, l4) - PortBase;
   endfunction
 
   function automatic void check_frame(ref byte_q_t q, input port_t port, input bit on_retx = 0);
@@ -838,7 +926,9 @@ module tb_tso #(
           last_frame_cycle = cycle;
           frame_bytes += collected.size();
           frames_measured++;
-          check_frame(collected, frame_port);
+          if (overtake_on) check_overtake(collected, 0);
+          else check_frame(collected, frame_port);
+          mac_push(0, frame_conn(collected), new_first_cycle);
         end
       end
       if (in_frame && !out_valid) fail("gap inside a frame");
@@ -865,7 +955,8 @@ module tb_tso #(
 
   always @* port_ready = port_in_frame || port_fill[out_beat.port] <= PortStartLimit;
 
-  assign out_ready = ports_on ? port_ready : out_ready_draw;
+  assign out_ready = ports_on ? port_ready : overtake_on ? overtake_pick_q == 0 : out_ready_draw;
+  assign retx_out_ready = overtake_on ? overtake_pick_q == 1 : retx_ready_draw;
 
   always @(posedge clk) begin
     if (!rst_n || !ports_on) begin
@@ -912,11 +1003,13 @@ module tb_tso #(
         retx_collected.push_back(retx_out_beat.data[8*i+:8]);
         retx_in_frame = !retx_out_beat.last;
         if (retx_out_beat.last) begin
-          check_frame(retx_collected, retx_frame_port, 1);
+          if (overtake_on) check_overtake(retx_collected, 1);
+          else check_frame(retx_collected, retx_frame_port, 1);
+          mac_push(1, frame_conn(retx_collected), retx_frame_cycle);
         end
       end
       if (retx_in_frame && !retx_out_valid) fail("gap inside a retransmission frame");
-      retx_out_ready <= $urandom_range(99) < ready_percent;
+      retx_ready_draw <= $urandom_range(99) < ready_percent;
     end
   end
 
@@ -1047,6 +1140,78 @@ module tb_tso #(
            ack,
            window
            ));
+  endfunction
+
+  // OVERTAKING BETWEEN THE PATHS
+  // The egress stand-in takes one frame at a time, retransmissions first, so
+  // a frame decided later on the retransmission path passes new data that
+  // waits. Answers only grow in this mode, so the ACK number and window of a
+  // connection must never go back from one frame to the next.
+  int          overtake_frames = 0;
+  int          overtake_passes = 0;  // retransmissions started while new data waited
+  seq_t        overtake_ack      [int];
+  logic [15:0] overtake_window   [int];
+
+  always @(posedge clk) begin
+    if (!rst_n || !overtake_on) begin
+      overtake_pick_q <= -1;
+    end else begin
+      bit taken;
+      bit last;
+      taken = overtake_pick_q == 0 ? out_valid && out_ready
+              : overtake_pick_q == 1 ? retx_out_valid && retx_out_ready : 0;
+      last = overtake_pick_q == 0 ? out_beat.last : retx_out_beat.last;
+      if (taken && overtake_pick_q == 1 && retx_out_beat.first && out_valid) overtake_passes++;
+      if (taken && !last) overtake_pick_q <= overtake_pick_q;
+      else if ($urandom_range(99) >= ready_percent) overtake_pick_q <= -1;
+      else if (retx_out_valid && !(taken && overtake_pick_q == 1)) overtake_pick_q <= 1;
+      else if (out_valid && !(taken && overtake_pick_q == 0)) overtake_pick_q <= 0;
+      else overtake_pick_q <= -1;
+    end
+  end
+
+  function automatic void check_overtake(ref byte_q_t q, input bit on_retx);
+    int          l4;
+    int          c;
+    logic [15:0] sum;
+    byte_q_t     pseudo;
+    seq_t        ack;
+    logic [15:0] window;
+    bit          ipv6;
+    l4 = frame_l4(q);
+    if (l4 < 0) begin
+      fail($sformatf("frame of %0d bytes without IP", q.size()));
+      return;
+    end
+    c = get16(q, l4) - PortBase;
+    sent_conn_want[on_retx].push_back(c);
+    ipv6 = get16(q, frame_l3(q) - 2) == 'h86DD;
+    if (!ipv6) begin
+      sum = csum_bytes(q, l4 - 20, l4);
+      if (sum != 16'hFFFF) fail($sformatf("connection %0d: IPv4 header sums to 0x%h", c, sum));
+    end
+    for (int i = 0; i < 16; i++) pseudo.push_back(ipv6 ? q[l4-32+i] : (i < 12 ? 8'h00 : q[l4-8+i-12]));
+    for (int i = 0; i < 16; i++) pseudo.push_back(ipv6 ? q[l4-16+i] : (i < 12 ? 8'h00 : q[l4-4+i-12]));
+    push16(pseudo, 16'd6);
+    push16(pseudo, 16'(q.size() - l4));
+    sum = csum_bytes(q, l4, q.size(), csum_bytes(pseudo, 0, pseudo.size()));
+    if (sum != 16'hFFFF) fail($sformatf("connection %0d: TCP segment sums to 0x%h", c, sum));
+    ack = get32(q, l4 + 8);
+    window = 16'(get16(q, l4 + 14));
+    if (overtake_ack.exists(c) && answer_older(ack, window, '{0, overtake_ack[c], overtake_window[c]}))
+      fail($sformatf(
+           "connection %0d: %s frame with ACK 0x%h window 0x%h after ACK 0x%h window 0x%h",
+           c,
+           on_retx ? "retransmission" : "new-data",
+           ack,
+           window,
+           overtake_ack[c],
+           overtake_window[c]
+           ));
+    overtake_ack[c] = ack;
+    overtake_window[c] = window;
+    check_departure(c, on_retx, ack, window);
+    overtake_frames++;
   endfunction
 
   // ERROR SINK
@@ -1271,6 +1436,7 @@ module tb_tso #(
     returns.delete();
     retx_todo.delete();
     ctx_written.delete();
+    ctx_written_cycle.delete();
     foreach (expected[c]) expected[c].delete();
     foreach (sent_conn_seen[p]) sent_conn_seen[p].delete();
     foreach (sent_conn_want[p]) sent_conn_want[p].delete();
@@ -1746,6 +1912,51 @@ module tb_tso #(
       );
   endtask
 
+  // Two connections on both paths, retransmissions passing new data that waits
+  task automatic phase_overtake();
+    int     want;
+    int     match_before;
+    int     known_before;
+    longint start;
+    $display("phase overtake");
+    match_before  = match_percent;
+    known_before  = known_percent;
+    match_percent = 100;
+    known_percent = 100;
+    overtake_on   = 1;
+    set_traffic(70, 100, 90, 90, 300, 233);
+    for (int c = 60; c < 62; c++) begin
+      install(c, 1'($urandom), $urandom_range(2), 1'($urandom), 1200, 17, 0);
+    end
+    want = 0;
+    for (int i = 0; i < 80; i++) begin
+      int c;
+      int length;
+      c = 60 + i % 2;
+      length = $urandom_range(1, 8000);
+      add_grant_to(grant_todo, c, length, 0, '0, 0, -1, -1);
+      conns[c].next_seq += 32'(length);
+      want += (length + 1199) / 1200;
+      length = $urandom_range(1, 3000);
+      add_grant_to(retx_todo, c, length, 0, '0, -int'($urandom_range(1, 30000)), -1, -1);
+      want += (length + 1199) / 1200;
+    end
+    start = cycle;
+    while (overtake_frames < want && cycle - start < PhaseLimit) @(posedge clk);
+    repeat (200) @(posedge clk);
+    $display("  %0d of %0d frames, %0d retransmissions started while new data waited",
+             overtake_frames, want, overtake_passes);
+    if (overtake_frames != want) fail($sformatf("overtake: %0d frames, expected %0d", overtake_frames, want));
+    if (overtake_passes == 0) fail("no retransmission passed waiting new data");
+    overtake_on   = 0;
+    match_percent = match_before;
+    known_percent = known_before;
+    for (int c = 60; c < 62; c++) begin
+      answers.delete(c);
+      returns.delete(c);
+    end
+  endtask
+
   task automatic phase_ports();
     real total;
     real others;
@@ -1797,7 +2008,14 @@ module tb_tso #(
 
     if ($test$plusargs("quantum")) phase_quantum();
     else if ($test$plusargs("ports")) phase_ports();
-    else run_all();
+    else if ($test$plusargs("overtake")) begin
+      phase_overtake();
+      phase_random(60, 8);
+    end else if ($test$plusargs("mac_drain")) begin
+      mac_delay = 300;
+      phase_errors();
+      phase_random(60, 8);
+    end else run_all();
 
     repeat (100) @(posedge clk);
     if (mem.errors != 0) fail($sformatf("memory model found %0d protocol errors", mem.errors));

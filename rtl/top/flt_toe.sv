@@ -1316,6 +1316,7 @@ module flt_toe
   conn_ref_t [1:0] departed_conn;
   seq_t [1:0] departed_ack;
   logic [1:0][15:0] departed_window;
+  logic [1:0][15:0] departed_part;
 
   flt_ackgen #(
       .CFG(CFG)
@@ -1344,6 +1345,7 @@ module flt_toe
       .departed_conn_i    (departed_conn),
       .departed_ack_i     (departed_ack),
       .departed_window_i  (departed_window),
+      .departed_part_i    (departed_part),
       .out_valid_o        (egress_valid[EG_ACK]),
       .out_ready_i        (egress_ready[EG_ACK]),
       .out_beat_o         (egress_beat[EG_ACK]),
@@ -1482,6 +1484,7 @@ module flt_toe
       .departed_conn_o    (departed_conn),
       .departed_ack_o     (departed_ack),
       .departed_window_o  (departed_window),
+      .departed_part_o    (departed_part),
       .rd_req_valid_o     (axi_rd_req_valid[RdSegment]),
       .rd_req_ready_i     (axi_rd_req_ready[RdSegment]),
       .rd_req_o           (axi_rd_req[RdSegment]),

@@ -57,6 +57,7 @@ module flt_tso_pair #(
     output flt_pkg::conn_ref_t [1:0] departed_conn_o,
     output flt_pkg::seq_t [1:0] departed_ack_o,
     output logic [1:0][15:0] departed_window_o,
+    output logic [1:0][15:0] departed_part_o,  // ACK number and window summed
 
     // HOST READS, ONE CLIENT PORT OF FLT_AXI PER PATH
     output logic    rd_req_valid_o,
@@ -140,7 +141,6 @@ module flt_tso_pair #(
   ack_sent_t              sent_ack       [Paths];
   logic       [Paths-1:0] order_busy;
   logic       [Paths-1:0] order_hold;
-  logic [Paths-1:0][15:0] departed_part;
   logic [Paths-1:0][CFG.num_ports-1:0] left;
 
   assign grant_valid[NewPath]  = grant_valid_i;
@@ -226,12 +226,12 @@ module flt_tso_pair #(
         .departed_conn_o    (departed_conn_o[p]),
         .departed_ack_o     (departed_ack_o[p]),
         .departed_window_o  (departed_window_o[p]),
-        .departed_part_o    (departed_part[p]),
+        .departed_part_o    (departed_part_o[p]),
         .passed_valid_i     (departed_valid_o[Paths-1-p]),
         .passed_conn_i      (departed_conn_o[Paths-1-p]),
         .passed_ack_i       (departed_ack_o[Paths-1-p]),
         .passed_window_i    (departed_window_o[Paths-1-p]),
-        .passed_part_i      (departed_part[Paths-1-p]),
+        .passed_part_i      (departed_part_o[Paths-1-p]),
         .tpl_rd_valid_o     (tpl_valid[p]),
         .tpl_rd_ready_i     (tpl_ready[p]),
         .tpl_rd_conn_o      (tpl_conn[p]),

@@ -1,3 +1,4 @@
+rtl/tx/flt_ackgen_pkg.sv
 rtl/tx/flt_ackgen_queue.sv
 rtl/tx/flt_ackgen_frame.sv
 rtl/tx/flt_ackgen.sv

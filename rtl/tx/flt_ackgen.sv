@@ -36,6 +36,7 @@ module flt_ackgen #(
     input flt_pkg::conn_ref_t [1:0] departed_conn_i,
     input flt_pkg::seq_t [1:0] departed_ack_i,
     input logic [1:0][15:0] departed_window_i,
+    input logic [1:0][15:0] departed_part_i,  // ACK number and window summed
 
     // ACK FRAMES
     output logic           out_valid_o,
@@ -62,6 +63,13 @@ module flt_ackgen #(
     logic [5:0]           last_bytes;
     port_t                port;
   } frame_t;
+
+  // One's-complement add with the end-around carry
+  function automatic logic [15:0] add_fold(logic [15:0] a, logic [15:0] b);
+    logic [16:0] plain;
+    plain = {1'b0, a} + {1'b0, b};
+    return plain[16] ? plain[15:0] + 16'd1 : plain[15:0];
+  endfunction
 
   // RUN FLAG
   logic run_q;
@@ -183,15 +191,58 @@ module flt_ackgen #(
       .wr_data_i(tpl_wr_data_i)
   );
 
+  // PASSED ON THE WAY OUT
+  // A request issued into the pipeline can still be passed by a data segment
+  // of its connection, for example while its frame waits behind a frame for
+  // a port without credit. Its fields follow the departures up to the moment
+  // its first beat goes to the output register. Before the frame is built the
+  // request itself changes, and after that the frame is patched on its way
+  // out (RFC 1624).
+  typedef struct packed {
+    flt_ackgen_pkg::ack_fields_t fields;
+    logic                        drop;
+    logic                        raised;  // ACK fields changed after the frame was built
+    logic [15:0]                 part;    // ACK number and window summed, once raised
+  } track_t;
+
+  function automatic track_t follow(track_t track);
+    flt_ackgen_pkg::passed_t result;
+    result = flt_ackgen_pkg::passed(track.fields, departed_valid_i, departed_conn_i, departed_ack_i,
+                                    departed_window_i);
+    if (result.raise) begin
+      track.fields.ack    = result.ack;
+      track.fields.window = result.window;
+      track.raised        = 1'b1;
+      track.part          = departed_part_i[result.path];
+    end
+    if (result.drop) track.drop = 1'b1;
+    return track;
+  endfunction
+
+  function automatic track_t track_of(ack_req_t request, logic drop);
+    track_t track;
+    track        = '0;
+    track.fields = flt_ackgen_pkg::fields_of(request);
+    track.drop   = drop;
+    return track;
+  endfunction
+
   // TEMPLATE CAPTURE
   // One register holds the read word for both users, so a port response is
   // valid for its one cycle only.
   logic          issue_valid_q;
   logic          read_valid_q;
   ack_req_t      issue_req_q;
+  logic          issue_drop_q;
   logic          build_valid_q;
   ack_req_t      build_req_q;
+  logic          build_drop_q;
   ack_template_t template_q;
+  // Only the ACK fields and the drop mark of these two are read
+  // verilator lint_off UNUSEDSIGNAL
+  track_t        head_track;
+  track_t        issue_track;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,17 +258,41 @@ module flt_ackgen #(
     end
   end
 
+  assign head_track  = follow(track_of(head, 1'b0));
+  assign issue_track = follow(track_of(issue_req_q, issue_drop_q));
+
   always_ff @(posedge clk_i) begin
-    if (ack_grant) issue_req_q <= head;
-    if (issue_valid_q) build_req_q <= issue_req_q;
+    if (ack_grant) begin
+      issue_req_q        <= head;
+      issue_req_q.ack    <= head_track.fields.ack;
+      issue_req_q.window <= head_track.fields.window;
+      issue_drop_q       <= head_track.drop;
+    end
+    if (issue_valid_q) begin
+      build_req_q        <= issue_req_q;
+      build_req_q.ack    <= issue_track.fields.ack;
+      build_req_q.window <= issue_track.fields.window;
+      build_drop_q       <= issue_track.drop;
+    end
     if (issue_valid_q || read_valid_q) template_q <= ram_data;
+  end
+
+  // Requests beside the three stages of the frame builder
+  track_t build_track_q[3];
+
+  always_ff @(posedge clk_i) begin
+    build_track_q[0] <= follow(track_of(build_req_q, build_drop_q));
+    build_track_q[1] <= follow(build_track_q[0]);
+    build_track_q[2] <= follow(build_track_q[1]);
   end
 
   assign tpl_rd_rsp_data_o = template_q;
 
   // FRAME BUILD
-  logic   built_valid;
-  frame_t built;
+  logic          built_valid;
+  frame_t        built;
+  logic   [15:0] built_base;
+  logic   [ 5:0] built_tcp;
 
   flt_ackgen_frame u_frame (
       .clk_i           (clk_i),
@@ -230,15 +305,18 @@ module flt_ackgen #(
       .out_data_o      (built.data),
       .out_beats_o     (built.beats),
       .out_last_bytes_o(built.last_bytes),
-      .out_port_o      (built.port)
+      .out_port_o      (built.port),
+      .out_base_o      (built_base),
+      .out_tcp_o       (built_tcp)
   );
 
   assign stale_o = frame_stale;
 
   // FRAME QUEUE
-  logic   frame_in_ready;
-  logic   frame_valid;
-  logic   frame_pop;
+  logic frame_in_ready;
+  logic frame_valid;
+  logic frame_pop;
+  logic [CreditBits-1:0] frame_count;
   frame_t frame;
 
   flt_fifo #(
@@ -253,26 +331,122 @@ module flt_ackgen #(
       .out_valid_o(frame_valid),
       .out_ready_i(frame_pop),
       .out_data_o (frame),
-      .count_o    ()
+      .count_o    (frame_count)
   );
 
-  // BEAT SERIALIZER
   logic  [1:0] beat_q;
   logic        beat_ready;
+  logic        beat_valid;
   logic        beat_push;
+  logic        front_drop;
   beat_t       beat;
 
+  // TRACKS OF THE QUEUED FRAMES
+  // Each queued frame has its request's fields beside it. A raised frame
+  // gets its checksum from the sum without the ACK fields one cycle after
+  // the raise, and its first beat waits for it.
+  localparam int unsigned TrackPtrBits = $clog2(FrameDepth);
+
+  typedef logic [TrackPtrBits-1:0] track_ptr_t;
+
+  track_t                      queued_q       [FrameDepth];
+  logic       [          15:0] queued_base_q  [FrameDepth];
+  logic       [           5:0] queued_tcp_q   [FrameDepth];
+  logic       [          15:0] queued_csum_q  [FrameDepth];
+  logic       [FrameDepth-1:0] queued_fresh_q;
+  logic       [FrameDepth-1:0] queued_frozen;
+  track_ptr_t                  queued_head_q;
+  track_ptr_t                  queued_tail_q;
+  track_t                      queued_next    [FrameDepth];
+  track_t                      built_track;
+  // The checksum of the head comes from its own register, not from part
+  // verilator lint_off UNUSEDSIGNAL
+  track_t                      front;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        started;
+
+  assign built_track = follow(build_track_q[2]);
+  assign front       = queued_q[queued_head_q];
+
+  // The frame at the head is frozen once its first beat has gone
   always_comb begin
-    beat       = '0;
-    beat.data  = frame.data[BeatBits*beat_q+:BeatBits];
+    for (int unsigned i = 0; i < FrameDepth; i++) begin
+      queued_frozen[i] = queued_head_q == track_ptr_t'(i) && (started || beat_push);
+      queued_next[i]   = queued_frozen[i] ? queued_q[i] : follow(queued_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_head_q <= '0;
+      queued_tail_q <= '0;
+    end else begin
+      if (built_valid) queued_tail_q <= queued_tail_q + 1'b1;
+      if (frame_pop) queued_head_q <= queued_head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < FrameDepth; i++) begin
+      if (built_valid && queued_tail_q == track_ptr_t'(i)) begin
+        queued_q[i]       <= built_track;
+        queued_base_q[i]  <= built_base;
+        queued_tcp_q[i]   <= built_tcp;
+        queued_fresh_q[i] <= !built_track.raised;
+      end else begin
+        queued_q[i]       <= queued_next[i];
+        queued_fresh_q[i] <= queued_next[i].part == queued_q[i].part;
+        queued_csum_q[i]  <= ~add_fold(queued_base_q[i], queued_q[i].part);
+      end
+    end
+  end
+
+  // BEAT SERIALIZER
+
+  assign started    = beat_q != 2'd0;
+  assign front_drop = frame_valid && !started && front.drop;
+
+  // A raised frame gets its ACK number, window and checksum written over
+  // beats 1 and 2, which hold them in every header layout.
+  always_comb begin
+    logic [           79:0] field;  // bytes 8 to 17 of the TCP header, byte 8 in bits [7:0]
+    logic [            6:0] shift;
+    logic [ 2*BeatBits-1:0] patch;
+    logic [2*BeatBytes-1:0] lanes;
+    field = {
+      queued_csum_q[queued_head_q][7:0],
+      queued_csum_q[queued_head_q][15:8],
+      front.fields.window[7:0],
+      front.fields.window[15:8],
+      16'h0,
+      front.fields.ack[7:0],
+      front.fields.ack[15:8],
+      front.fields.ack[23:16],
+      front.fields.ack[31:24]
+    };
+    shift = 7'(queued_tcp_q[queued_head_q]) + 7'd8 - 7'(BeatBytes);
+    patch = (2 * BeatBits)'(field) << (8 * shift);
+    lanes = (2 * BeatBytes)'(10'b11_1100_1111) << shift;
+    if (beat_q == 2'd2) begin
+      patch = patch >> BeatBits;
+      lanes = lanes >> BeatBytes;
+    end
+    if (!front.raised || beat_q == 2'd0 || beat_q == 2'd3) lanes = '0;
+
+    beat      = '0;
+    beat.data = frame.data[BeatBits*beat_q+:BeatBits];
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      if (lanes[i]) beat.data[8*i+:8] = patch[8*i+:8];
+    end
     beat.first = beat_q == 2'd0;
     beat.last  = 3'(beat_q) + 3'd1 == frame.beats;
     beat.bytes = beat.last ? frame.last_bytes : 6'(BeatBytes);
     beat.port  = frame.port;
   end
 
-  assign beat_push  = frame_valid && beat_ready;
-  assign frame_pop  = beat_push && beat.last;
+  assign beat_valid = frame_valid && !front_drop && (started || queued_fresh_q[queued_head_q]);
+  assign beat_push  = beat_valid && beat_ready;
+  assign frame_pop  = beat_push && beat.last || front_drop;
   assign frame_done = frame_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -288,7 +462,7 @@ module flt_ackgen #(
   ) u_out_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (frame_valid),
+      .in_valid_i (beat_valid),
       .in_ready_o (beat_ready),
       .in_data_i  (beat),
       .out_valid_o(out_valid_o),
@@ -302,7 +476,7 @@ module flt_ackgen #(
       superseded_o <= 1'b0;
     end else begin
       sent_o       <= out_valid_o && out_ready_i && out_beat_o.first;
-      superseded_o <= head_drop;
+      superseded_o <= head_drop || front_drop;
     end
   end
 
@@ -356,6 +530,11 @@ module flt_ackgen #(
 
   frame_queue_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) built_valid |-> frame_in_ready);
+
+  tracks_follow_frames :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queued_tail_q - queued_head_q == track_ptr_t'(frame_count)
+    && frame_count <= CreditBits'(FrameDepth));
 
   credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= CreditBits'(FrameDepth));

@@ -15,12 +15,14 @@ module flt_ackgen_frame #(
     input flt_pkg::ack_template_t in_tpl_i,
 
     // RESULT
-    output logic                           stale_o,           // request dropped, one cycle
-    output logic                           out_valid_o,
-    output logic           [FrameBits-1:0] out_data_o,        // byte 0 in bits [7:0]
-    output logic           [          2:0] out_beats_o,
-    output logic           [          5:0] out_last_bytes_o,
-    output flt_pkg::port_t                 out_port_o
+    output logic stale_o,  // request dropped, one cycle
+    output logic out_valid_o,
+    output logic [FrameBits-1:0] out_data_o,  // byte 0 in bits [7:0]
+    output logic [2:0] out_beats_o,
+    output logic [5:0] out_last_bytes_o,
+    output flt_pkg::port_t out_port_o,
+    output logic [15:0] out_base_o,  // TCP sum without ACK number and window
+    output logic [5:0] out_tcp_o  // TCP header offset
 );
 
   import flt_pkg::*;
@@ -92,6 +94,14 @@ module flt_ackgen_frame #(
     plain    = {1'b0, sum[15:0]} + 17'(sum[SumBits-1:16]);
     plus_one = sum[15:0] + 16'(sum[SumBits-1:16]) + 16'd1;
     return ~(plain[16] ? plus_one[15:0] : plain[15:0]);
+  endfunction
+
+  function automatic logic [15:0] fold(sum_t sum);
+    logic [16:0] plain;
+    logic [15:0] plus_one;
+    plain    = {1'b0, sum[15:0]} + 17'(sum[SumBits-1:16]);
+    plus_one = sum[15:0] + 16'(sum[SumBits-1:16]) + 16'd1;
+    return plain[16] ? plus_one[15:0] : plain[15:0];
   endfunction
 
   // Headers are built with byte 0 at the top, then reversed into beat order
@@ -258,6 +268,8 @@ module flt_ackgen_frame #(
   logic            a_ipv6_q;
   logic      [6:0] a_total_q;
   port_t           a_port_q;
+  sum_t            a_ack_out_q;  // complements of the ACK number and window, to take them out
+  logic      [5:0] a_tcp_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,15 +283,18 @@ module flt_ackgen_frame #(
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      a_tcp_sum_q    <= carry_save(tcp_words);
-      a_ip_sum_q     <= carry_save(ip_words);
-      a_l2_q         <= l2_hdr;
-      a_l3_q         <= l3_hdr;
-      a_tcp_q        <= tcp_hdr;
+      a_tcp_sum_q <= carry_save(tcp_words);
+      a_ip_sum_q <= carry_save(ip_words);
+      a_l2_q <= l2_hdr;
+      a_l3_q <= l3_hdr;
+      a_tcp_q <= tcp_hdr;
       a_vlan_count_q <= in_tpl_i.vlan_count;
-      a_ipv6_q       <= in_tpl_i.ipv6;
-      a_total_q      <= total_bytes;
-      a_port_q       <= in_tpl_i.port;
+      a_ipv6_q <= in_tpl_i.ipv6;
+      a_total_q <= total_bytes;
+      a_port_q <= in_tpl_i.port;
+      a_ack_out_q    <= sum_t'(16'(~in_req_i.ack[31:16])) + sum_t'(16'(~in_req_i.ack[15:0]))
+                        + sum_t'(16'(~in_req_i.window));
+      a_tcp_offset_q <= 6'(l2_bytes) + l3_bytes;
     end
   end
 
@@ -294,6 +309,8 @@ module flt_ackgen_frame #(
   logic        b_ipv6_q;
   logic  [6:0] b_total_q;
   port_t       b_port_q;
+  sum_t        b_base_q;
+  logic  [5:0] b_tcp_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) b_valid_q <= 1'b0;
@@ -311,6 +328,8 @@ module flt_ackgen_frame #(
       b_ipv6_q       <= a_ipv6_q;
       b_total_q      <= a_total_q;
       b_port_q       <= a_port_q;
+      b_base_q       <= a_tcp_sum_q.sum + a_tcp_sum_q.carry + a_ack_out_q;
+      b_tcp_offset_q <= a_tcp_offset_q;
     end
   end
 
@@ -342,6 +361,8 @@ module flt_ackgen_frame #(
   logic  [          1:0] c_vlan_count_q;
   logic  [          6:0] c_total_q;
   port_t                 c_port_q;
+  logic  [         15:0] c_base_q;
+  logic  [          5:0] c_tcp_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) c_valid_q <= 1'b0;
@@ -355,6 +376,8 @@ module flt_ackgen_frame #(
       c_vlan_count_q <= b_vlan_count_q;
       c_total_q      <= b_total_q;
       c_port_q       <= b_port_q;
+      c_base_q       <= fold(b_base_q);
+      c_tcp_offset_q <= b_tcp_offset_q;
     end
   end
 
@@ -378,5 +401,7 @@ module flt_ackgen_frame #(
   // Every header length is 2 modulo 4, so a frame never fills its last beat
   assign out_last_bytes_o = 6'(c_total_q[4:0]);
   assign out_port_o       = c_port_q;
+  assign out_base_o       = c_base_q;
+  assign out_tcp_o        = c_tcp_offset_q;
 
 endmodule

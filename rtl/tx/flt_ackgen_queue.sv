@@ -47,54 +47,17 @@ module flt_ackgen_queue #(
   );
 
   // PASSED BY DATA SEGMENTS
-  // A data segment of the connection with a higher ACK number, or the same
-  // number and a larger window, has had its first beat taken, so the request
-  // would take the ACK number back. It takes the segment's ACK number and
-  // window instead and keeps its SACK blocks, so a duplicate ACK still counts
-  // at the peer. It is dropped when it was a delayed ACK and the segment
-  // already acknowledged more, or when a SACK block would no longer lie above
-  // the new ACK number.
-  typedef struct packed {
-    logic        drop;
-    logic        raise;
-    seq_t        ack;
-    logic [15:0] window;
-  } passed_t;
-
-  function automatic logic after(seq_t first, seq_t second);
-    seq_t ahead;
-    ahead = first - second;
-    return ahead != '0 && !ahead[31];
+  function automatic flt_ackgen_pkg::passed_t passed(ack_req_t request);
+    return flt_ackgen_pkg::passed(
+        flt_ackgen_pkg::fields_of(
+            request
+        ),
+        departed_valid_i,
+        departed_conn_i,
+        departed_ack_i,
+        departed_window_i
+    );
   endfunction
-
-  // The rule reads only the connection, ACK fields and SACK blocks of a request
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic passed_t passed(ack_req_t request);
-    passed_t result;
-    logic    hit;
-    logic    stale_block;
-    result        = '0;
-    result.ack    = request.ack;
-    result.window = request.window;
-    hit           = 1'b0;
-    for (int unsigned p = 0; p < 2; p++) begin
-      if (departed_valid_i[p] && departed_conn_i[p] == request.conn && ack_fields_ahead(
-              departed_ack_i[p], departed_window_i[p], result.ack, result.window
-          )) begin
-        hit           = 1'b1;
-        result.ack    = departed_ack_i[p];
-        result.window = departed_window_i[p];
-      end
-    end
-    stale_block = 1'b0;
-    for (int unsigned b = 0; b < AckSackBlocks; b++) begin
-      stale_block |= 2'(b) < request.sack_count && !after(request.sack[b].left, result.ack);
-    end
-    result.drop  = hit && (stale_block || !request.immediate && result.ack != request.ack);
-    result.raise = hit && !result.drop;
-    return result;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // ENTRIES
   ack_req_t                 slot_q       [DEPTH];
@@ -150,9 +113,9 @@ module flt_ackgen_queue #(
 
   // An arrival's raise is the same as writing its passed values
   // verilator lint_off UNUSEDSIGNAL
-  passed_t arrival_passed;
+  flt_ackgen_pkg::passed_t arrival_passed;
+  flt_ackgen_pkg::passed_t slot_passed    [DEPTH];
   // verilator lint_on UNUSEDSIGNAL
-  passed_t slot_passed[DEPTH];
 
   always_comb begin
     arrival_passed = passed(arrival);

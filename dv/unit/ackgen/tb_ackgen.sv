@@ -58,6 +58,7 @@ module tb_ackgen #(
   conn_ref_t     [ 1:0] departed_conn;
   seq_t          [ 1:0] departed_ack;
   window_t       [ 1:0] departed_window;
+  logic [1:0][15:0] departed_part;
 
   flt_ackgen #(
       .CFG(CFG)
@@ -86,6 +87,7 @@ module tb_ackgen #(
       .departed_conn_i    (departed_conn),
       .departed_ack_i     (departed_ack),
       .departed_window_i  (departed_window),
+      .departed_part_i    (departed_part),
       .out_valid_o        (out_valid),
       .out_ready_i        (out_ready),
       .out_beat_o         (out_beat),
@@ -844,8 +846,59 @@ module tb_ackgen #(
     departed_conn[path]   <= conn;
     departed_ack[path]    <= ack;
     departed_window[path] <= window;
+    departed_part[path]   <= fold(64'(ack[31:16]) + 64'(ack[15:0]) + 64'(window));
     @(posedge clk);
     departed_valid <= '0;
+  endtask
+
+  // Requests already issued when a data segment of their connection leaves,
+  // from the pipeline to the frame queue behind a frame that the output does
+  // not take. Each one leaves with the segment's values or is dropped, by the
+  // rule for waiting requests: kind 0 is an immediate ACK that takes the
+  // segment's values, kind 1 a delayed ACK below the segment, and kind 2 an
+  // immediate ACK whose SACK block the segment reaches.
+  task automatic test_in_flight();
+    ack_req_t  request;
+    conn_ref_t conn;
+    int        dropped_before;
+    int        frames_before;
+    $display("requests passed after their issue");
+    drain();
+    clear_accounts();
+    conn = '{gen: model[int'(active[2])].gen, id: active[2]};
+    for (int delay = 1; delay <= 14; delay++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        ready_pct = 0;
+        send(random_request(active[3], 0));
+        wait_cycles(12);
+        request = random_request(active[2], 0);
+        request.immediate = kind != 1;
+        request.sack_count = kind == 2 ? 2'd1 : 2'd0;
+        request.sack[0].left = request.ack + 32'd2000;
+        request.sack[0].right = request.ack + 32'd3000;
+        dropped_before = supersedes;
+        frames_before = frames;
+        send(request);
+        wait_cycles(delay - 1);
+        depart(delay % 2, conn, request.ack + (kind == 2 ? 32'd2000 : 32'd1000), 16'h1000);
+        if (kind == 0) begin
+          pending[int'(active[2])][$].ack = request.ack + 32'd1000;
+          pending[int'(active[2])][$].window = 16'h1000;
+        end
+        wait_cycles(10);
+        drain();
+        if (kind != 0) pending[int'(active[2])].delete();
+        if (supersedes - dropped_before != int'(kind != 0) || frames - frames_before != 1 + int'(kind == 0))
+          fail($sformatf(
+               "passed %0d cycles after its request, kind %0d: %0d frames, %0d dropped",
+               delay,
+               kind,
+               frames - frames_before,
+               supersedes - dropped_before
+               ));
+      end
+    end
+    check_accounts("in flight");
   endtask
 
   task automatic r_old_new(conn_id_t conn, gen_t gen);
@@ -997,6 +1050,7 @@ module tb_ackgen #(
     test_carry();
     test_back_to_back();
     test_order();
+    test_in_flight();
 
     offer_pct = 70;
     ready_pct = 60;

@@ -9,10 +9,11 @@ checksum in hardware and writes the whole frame into a small frame queue,
 from which it leaves as contiguous 32-byte beats. Requests for a connection
 that already has a request waiting are merged into it.
 
-The file list is ``rtl/tx/flt_ackgen.f``. It holds ``flt_ackgen`` (template
-RAM, read arbitration, credits and the output), ``flt_ackgen_queue`` (the
-waiting requests) and ``flt_ackgen_frame`` (fields, checksums and frame
-assembly).
+The file list is ``rtl/tx/flt_ackgen.f``. It holds ``flt_ackgen_pkg`` (the
+rule for requests passed by data segments), ``flt_ackgen`` (template RAM, read
+arbitration, credits, the tracks of issued requests and the output),
+``flt_ackgen_queue`` (the waiting requests) and ``flt_ackgen_frame`` (fields,
+checksums and frame assembly).
 
 Ports
 -----
@@ -136,10 +137,14 @@ source keeps valid and data stable until the transfer.
      - in
      - ``conn_ref_t`` [2], ``seq_t`` [2], [15:0] [2]
      - its connection, ACK number and window
+   * - ``departed_part_i``
+     - in
+     - [15:0] [2]
+     - one's-complement sum of that ACK number's two halves and window
    * - ``superseded_o``
      - out
      - logic
-     - one-cycle pulse per waiting request dropped behind a data segment
+     - one-cycle pulse per request or frame dropped behind a data segment
 
 The parameters are ``CFG`` (the template RAM has ``CFG.conn_count`` words)
 and ``QUEUE_DEPTH``, the number of waiting requests (16, a power of two).
@@ -341,10 +346,25 @@ without a template read or a credit, and ``superseded_o`` pulses. A newer
 request that merges into it clears the mark. When both paths report a
 segment of the connection in one cycle, the newer of the two is used.
 
-A request already issued into the pipeline is not compared. It can still
-leave after a newer segment when the segment's first beat is taken in the
-nine cycles between issue and the ACK's first beat, and a request still in
-placement's ACK queue is not seen at all.
+The same rule follows a request after its issue, up to the cycle in which
+its first beat goes into the output register. The head is compared in the
+cycle it is issued, then the request on its way to the frame builder, the
+three builder stages and every frame in the frame queue. A request passed
+before the builder takes it is built with the new values. A built frame
+keeps the request's ACK fields beside it with the builder's TCP sum without
+the ACK number and window. When it is passed, it takes the segment's values,
+its checksum becomes ~(sum + ``departed_part_i``) one cycle later (RFC 1624),
+and its first beat waits for that cycle. The ACK number, window and checksum
+are written over beats 1 and 2 as they leave. A dropped frame leaves the
+queue without a beat, frees its credit and pulses ``superseded_o``.
+
+A frame whose first beat is in the output register is at the head of the
+ACK class, which the egress serves before data, so no data segment of its
+port can start before it. Only a segment whose first beat is taken in the
+cycle the frame's first beat enters the output register can still leave
+ahead of it with newer values. A request still in placement's ACK queue is
+not seen, and that queue only holds requests while this unit's queue is
+full.
 
 Generation check
 ----------------
@@ -558,6 +578,14 @@ and its cycle with the read cycle plus two.
      - the first and third are dropped with one ``superseded_o`` pulse each,
        the second leaves with the record's ACK number and window and its SACK
        blocks, the fourth with the record's window, the last unchanged
+   * - in flight
+     - a request issued behind a frame the output does not take, then a
+       departure record of its connection 1 to 14 cycles after the request,
+       for an immediate request, a delayed one and one with a SACK block at
+       the record's ACK number
+     - the immediate one leaves with the record's ACK number and window and
+       a correct checksum, the other two are dropped with one
+       ``superseded_o`` pulse each
    * - random
      - 4,000 requests, 5 percent stale, random output ready from 30 to 95
        percent, template reads at up to 50 percent and writes at 10 percent

@@ -113,8 +113,8 @@ retrieved connection that is still on its way is dropped as stale. The next
 install writes the template again.
 
 Every send context write waits for ``send_done_i`` before the next step.
-``flt_tso_pair`` raises it once both paths have passed to the egress every
-frame they had decided to send when the write was taken. The write of a
+``flt_tso_pair`` raises it once every frame that both paths had decided to
+send when the write was taken has left its MAC port. The write of a
 removed connection carries the next generation, so it cancels the grants
 that hold a slot in either path and makes the queued ones stale. Together
 with the wait this means that no byte of the old generation is sent after the

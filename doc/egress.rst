@@ -80,6 +80,11 @@ build, 4 and 8 in the four-port build). The classes are numbered as in
      - out
      - [N-1:0]
      - the port can take a frame of maximum length
+   * - ``port_left_o``
+     - out
+     - [N-1:0][3:0]
+     - bit [p][k] pulses when the last word of a class-k frame is taken by
+       MAC port p
 
 Input rules
 -----------
@@ -172,6 +177,18 @@ A frame for a port without credit waits at the head of its class, and the
 frames behind it in the same class wait too. ``port_credit_o`` goes to the
 transmit scheduler, which grants new data only for ports with credit (the
 scheduler note, section The four-port build).
+
+Frames that have left
+---------------------
+
+Every beat carries the number of the class it came from through the data
+queue, the FCS spill and the port FIFO. ``port_left_o[p][k]`` is high for one
+cycle when the MAC takes the last word of a class-k frame on port p
+(``m_tvalid``, ``m_tready`` and ``m_tlast``), so at most one bit of a port is
+high in a cycle. In the 100G build only port 0 is used. Segmentation counts
+these pulses per port to learn when the frames decided before a context
+write are off the chip, because in the four-port build a frame can wait in
+its port FIFO long after its last beat passed the arbiter.
 
 Timing
 ------
@@ -279,7 +296,8 @@ order their first beats were taken.
 At every frame start the testbench checks that no higher class was offering a
 frame for a port with credit, and that the chosen port had credit. It also
 checks that ``m_tkeep`` is contiguous, that only last words are partial and
-that ``m_tuser`` is 0.
+that ``m_tuser`` is 0. In every cycle ``port_left_o`` of each port must equal
+the class of the frame whose last word is taken there, and be zero otherwise.
 
 .. list-table::
    :header-rows: 1

@@ -972,11 +972,13 @@ used by an earlier ACK of the connection, so a credit never moves the advertised
 the rounding of the scale shift (less than 2^scale bytes). ACKs held back by transmit backpressure are merged,
 and the next one carries the confirmed sequence of the moment it is released. A data segment takes its ACK
 number and window when it is prepared, and it never leaves after a pure ACK of its connection with a higher
-ACK number, or the same ACK number and a larger window. Such a pure ACK waits for it instead. A pure ACK that
-is still waiting when a data segment with newer values leaves is sent with the segment's ACK number and
-window and its own SACK blocks, or not at all when it was a delayed ACK below the segment's ACK number or one
-of its SACK blocks no longer lies above that number. Only a pure ACK that is already being built at that
-moment can still follow the segment with older values.
+ACK number, or the same ACK number and a larger window. Such a pure ACK waits for it instead. A data segment
+that is still waiting when another data segment of its connection with newer values leaves (a retransmission
+passing new data, or the reverse) is sent with that segment's ACK number and window. A pure ACK that is still
+waiting, or already issued but not yet started, when a data segment with newer values leaves is sent with
+the segment's ACK number and window and its own SACK blocks, or not at all when it was a delayed ACK below the
+segment's ACK number or one of its SACK blocks no longer lies above that number. Only a pure ACK whose first
+beat is handed to the egress in the cycle the segment leaves can still follow it with older values.
 
 Segments that miss header prediction are checked in hardware by RFC 9293 section 3.10.7.4 (acceptability,
 window with the SND.WL1 rule, ACK), RFC 7323 (PAWS, TS.Recent) and RFC 5961 (RST, SYN, ACK range, challenge

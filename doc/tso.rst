@@ -86,7 +86,7 @@ source holds valid and data until then.
      - out
      - logic, ``conn_id_t``
      - one pulse per context write, in write order, once every frame decided
-       up to the write has left (see `Context writes`_)
+       up to the write has left its MAC port (see `Context writes`_)
    * - ``resume_valid_i``, ``resume_conn_i``, ``resume_seq_i``
      - in
      - logic, ``conn_id_t``, ``seq_t``
@@ -136,7 +136,19 @@ source holds valid and data until then.
      - out
      - logic, ``conn_ref_t``, ``seq_t``, [15:0]
      - connection, ACK number and window of every frame whose first beat has
-       been taken, the cycle after, to ``flt_ackgen``, no ready
+       been taken, the cycle after, to ``flt_ackgen`` and to the other path,
+       no ready
+   * - ``departed_part_o``
+     - out
+     - [15:0]
+     - one's-complement sum of the departed ACK number's two halves and
+       window, valid with ``departed_valid_o``
+   * - ``passed_valid_i``, ``passed_conn_i``, ``passed_ack_i``,
+       ``passed_window_i``, ``passed_part_i``
+     - in
+     - as the ``departed_`` outputs
+     - the ``departed_`` outputs of the other path (see `Order between the
+       paths`_)
    * - ``rd_req_valid_o``, ``rd_req_ready_i``, ``rd_req_o``
      - out, in, out
      - logic, logic, ``rd_req_t``
@@ -149,6 +161,11 @@ source holds valid and data until then.
      - out, in, out
      - logic, logic, ``beat_t``
      - frames without FCS for the egress input ``EG_NEW``
+   * - ``port_left_i``
+     - in
+     - [N-1:0]
+     - bit p pulses when the MAC port p has taken the last word of one of
+       this path's frames (the egress note, section Frames that have left)
    * - ``err_valid_o``, ``err_ready_i``, ``err_o``
      - out, in, out
      - logic, logic, ``tso_error_t``
@@ -441,6 +458,33 @@ are left out. A segment there was looked up at most two cycles before the
 compare, and a pure ACK at the queue head was released by placement at least
 four cycles before, so the segment's values are never older.
 
+Order between the paths
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The egress serves retransmissions ahead of new data, so a segment decided
+later on one path can leave before an older segment of the same connection on
+the other path. The older one would then take the ACK number back, or move
+the right edge left. Each path therefore hands the values of every frame it
+starts to the other path (the ``passed_`` inputs), and every record waiting
+for its first beat with older values of that connection takes them over.
+The header of such a frame is already in the output queue, so its ACK
+number, window and TCP checksum are written over beats 1 and 2 as they leave,
+which hold those fields in every header layout. Each record keeps the folded
+TCP sum without the two ACK fields and the folded sum of the fields
+themselves, and a record that takes new values gets the checksum
+~(base + part) by one end-around add (RFC 1624). The return to placement
+keeps the answer's own ACK number and tag.
+
+A departure reaches the other path's records one cycle after the first beat
+was taken. The egress is still taking beats of that frame in that cycle, so
+no first beat of the other path can be taken before the records have the new
+values. A record is compared only from the moment it is written, six cycles
+after its decision, which is enough because the departing frame read its
+values from placement at least six cycles before it left.
+
+Records written in the same path are in decision order, and placement's
+answers never go back, so a path does not compare its own departures.
+
 The other order, a pure ACK read before a segment's lookup that leaves after
 the segment, is handled in ``flt_ackgen``. Every frame whose first beat is
 taken reports its values on the ``departed_`` outputs, one record per path
@@ -523,10 +567,16 @@ reason. Only the segments already decided when the write is taken (one
 streaming and one prepared at most) can still leave after it.
 
 ``ctx_done_o`` pulses once for every context write, in write order, when
-those frames have left. The unit counts decided frames and frames whose last
-beat the egress has taken, and the write waits in a four-entry queue with the
-decided count of its cycle. Frames leave in decision order, so the write is
-done when the count of frames that left reaches its mark. A command that
+those frames have left their MAC ports. The unit counts, for each MAC port,
+the frames decided for it and the frames of this path that the port has sent
+(``port_left_i``), and the write waits in a four-entry queue with the decided
+counts of its cycle. The port of a decided frame comes from a table of the
+grants' ports, filled with the header. The frames of one port leave it in
+decision order, so the write is done when every port's count of frames that
+left has reached its mark. The ports drain at their own rates, which is why
+one count across the ports would not do. The counts are 10 bits and compared
+as reached rather than equal, because a port FIFO can hold a few hundred
+frames. A command that
 writes the context completes only after this pulse. Reads already issued for
 a cancelled grant still complete, and their data is dropped, so the old send
 ring must stay mapped until then (see `Limits`_).
@@ -553,7 +603,8 @@ Where requests meet
    * - pause, releasing grant and context write on one connection in one cycle
      - The pause wins.
    * - context write and a frame of the connection streaming
-     - The frame completes, and ``ctx_done_o`` follows its last beat.
+     - The frame completes, and ``ctx_done_o`` follows its last word at the
+       MAC.
    * - two failed segments of one connection
      - One report, for the first. The second is dropped with its grant.
    * - template read
@@ -580,6 +631,11 @@ The two instances share the following:
 * Context writes go to both, ``ctx_wr_ready_o`` is the AND of their readies,
   and ``ctx_done_o`` pulses when both have reported the write. Each reports
   its writes in write order, so the second report of a write gives the pulse.
+  When both report in one cycle while one path is a write ahead, the pulse
+  names the older write.
+* The values of each frame started on one path go to the other (see `Order
+  between the paths`_), and ``port_left_i`` (``[N-1:0][3:0]``, from the
+  egress) gives each path the bits of its class, ``EG_NEW`` or ``EG_RTX``.
 * Template reads share the template port. The retransmission path is served
   first, a read that waits keeps the port, and each answer goes to the
   instance whose read was taken two cycles before.
@@ -649,10 +705,11 @@ inside its segments and both segments live, no beat counted twice or after
 its segment is complete, room in the output and error queues, stable and
 gap-free output frames with exact ``first``, ``last`` and ``bytes``, legal
 grants and contexts (length, MSS, ring size, connection range), fewer than
-eight frames between decision and departure, resumes in range and no ready or
-valid in reset. ``flt_tso_pair`` adds stable template reads and error records
+512 frames of one port between decision and leaving the MAC, resumes in range
+and no ready or valid in reset. ``flt_tso_pair`` adds stable template reads and error records
 while they wait, a template answer only for a read taken two cycles before,
-write-done reports that match between the two paths and no valid in reset.
+write-done reports of one write that match between the two paths and no
+valid in reset.
 
 Verification
 ------------
@@ -763,8 +820,21 @@ reports the first such frame after about 81,000 cycles. In every phase, each
 frame must have had one departure record on its path, in frame order, with
 the connection, ACK number and window the frame carries.
 
+A stand-in for the MAC reports each frame as left (``port_left_i``) after its
+last beat, in frame order per path, after up to ``mac_delay`` cycles (0 unless
+a run sets it). When a context write is done, no frame of its connection
+whose first beat was taken before the write may still be waiting at the MAC.
+
+The overtake phase puts two connections on both paths, with new-data grants
+and retransmissions of earlier ranges, behind an egress stand-in that takes
+one frame at a time and prefers retransmissions, with ready 70 percent.
+Every answer has ``match`` and ``known`` and a higher ACK number than the one
+before it. The frames are not compared with a model here. Each must sum
+correctly, carry its departure record, and not carry an ACK number and
+window older than the frame of its connection before it.
+
 The test runs with ``make test-tso`` (``scripts/unit_test.sh dv/unit/tso``).
-All six runs pass.
+All nine runs pass.
 
 .. list-table::
    :header-rows: 1
@@ -788,6 +858,15 @@ All six runs pass.
      - full
      - 4,096 connections with one grant each, at 1,460, 2,048 and 2,920
        bytes (the scheduler note gives the rates)
+   * - overtake_1, overtake_2
+     - full, 1/16
+     - the overtake phase (160 grants), then the random phase with 60 grants
+       on 8 connections; 452 frames in overtake_1, 122 of them
+       retransmissions started while new data waited
+   * - mac_drain_1
+     - full
+     - the errors phase and the random phase with 60 grants, the MAC
+       stand-in holding each frame up to 300 cycles
    * - ports_1
      - full
      - four connections on ports 0 to 3 behind a stand-in for four 25 Gb/s
@@ -805,13 +884,13 @@ All six runs pass.
      - reads in flight
    * - IPv4, timestamps, MSS 1,460, 16 grants of 64 KiB
      - 720
-     - 118.7 Gb/s
-     - 126.0 Gb/s
+     - 117.9 Gb/s
+     - 125.2 Gb/s
      - 32
    * - IPv6, two tags, timestamps, MSS 8,920, 12 grants of 64 KiB
      - 96
-     - 115.5 Gb/s
-     - 117.2 Gb/s
+     - 116.6 Gb/s
+     - 118.3 Gb/s
      - 32
 
 Rates are counted from the first beat of the first frame to the last beat of

@@ -120,12 +120,14 @@ write responses, reported in receive completions and acknowledged on the wire.
   grants, RTO and persist), the deficit round robin scheduler (`flt_sched`) with a retransmission list trimmed
   by the peer SACK scoreboard, two segmentation paths for new data and retransmissions (`flt_tso_pair`) whose
   ACK number and window come from placement when each segment is decided (a pure ACK waits behind an older
-  decided data segment of its connection, so ACK numbers never go back on the wire), timers and RTO (`flt_rtx`), and
+  decided data segment of its connection, and a waiting segment or pure ACK that a newer data segment of its
+  connection passes takes that segment's values, so ACK numbers never go back on the wire), timers and RTO
+  (`flt_rtx`), and
   transmit pass-through (`flt_tso_pass`, frames of up to 9,212 bytes). Segmentation keeps 16 grants in
   flight and reads in bursts of 16 beats cut only at 4 KiB pages. In the four-port build each egress port has
   its own new-data list, picked only while the port has credit, with grants of at most 9,216 bytes. Persist probes back off
   exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments have
-  left. Grants are whole segments unless they reach the send tail (sender silly-window avoidance). A
+  left their MAC ports. Grants are whole segments unless they reach the send tail (sender silly-window avoidance). A
   send-ring read error pauses its connection and writes a TX_ERROR receive completion. Per-connection
   counters 3 to 5 count segments sent, retransmissions and duplicate ACKs.
 - IPv4 reassembly (`flt_frag`) wired into `flt_toe`: a fragment that passes its checks is held in one of 64
@@ -174,7 +176,7 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | abort walks of 72 buffers inside the buffer manager beside the audit and a burst of island joins | at most 2 cycles over 2n (43 before the walker's priority) | two cycles per buffer | `make test-bufmgr` (`walk_loaded`) |
 | steal bursts, 200 bursts of 5 to 16 provisional in-order segments | every reserve back at 16 after each burst, 2,113 and 2,129 steals | reserve refilled after every steal | `make test-bufmgr_clients` (`steal_burst_1`, `steal_burst_2`) |
 | FIFO order, loss, duplication, occupancy and progress | proved for the flop FIFO of depth 4; the RAM FIFO of depth 128 checked to 20 cycles | none stated | `make formal` |
-| TSO transmit, 533-cycle read latency (unit level) | 126.0 Gb/s on the wire at MSS 1,460, 117.2 at MSS 8,920 | 100 Gb/s | `make test-tso` |
+| TSO transmit, 533-cycle read latency (unit level) | 125.2 Gb/s on the wire at MSS 1,460, 118.3 at MSS 8,920 | 100 Gb/s | `make test-tso` |
 | TSO transmit by scheduler quantum, 4,096 connections (unit level) | 111.3 Gb/s at a quantum of 1,460 bytes, 109.1 at 2,048, 113.9 at 2,920 | none stated | `make test-tso` (`quantum_1`) |
 | TSO transmit at the top level, 4,096 connections, quantum 2,048, 533-cycle reads, 100G | 127.0 Gb/s on the wire over the middle half of the run | 100 Gb/s | `make test-toe` (`b100_tx_rate4096`) |
 | TSO transmit at the top level, one connection per port, 533-cycle reads, 4 x 25G | 121.4 Gb/s on the wire, 30.5 to 31.3 Gb/s per port (egress ports are not paced to 25 Gb/s) | 100 Gb/s, 25 Gb/s a port | `make test-toe` (`b4x25_tx_rate1`) |
@@ -288,8 +290,9 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   is not reset, so install must write a connection's template before its first wake. The 9,216-byte grant
   cap of the four-port build is a constant. An RTO moves snd_nxt back to snd_una (go-back); transmit
   pass-through handles one frame at a time (about 9 Gb/s with 533 to 700-cycle reads, no target set). A
-  pure ACK already in the ACK generator's pipeline or placement's ACK queue when a newer data segment
-  leaves can still follow it with an older ACK number. A held pure ACK holds the ACKs of other connections
+  request that waits in placement's ACK queue or the ACK generator's input register while the generator's
+  queue is full (16 connections with ACKs waiting) is not compared with the data segments that leave
+  meanwhile, so it can still follow one with an older ACK number. A held pure ACK holds the ACKs of other connections
   behind it until the data segment leaves, and while any data segment waits to leave every pure ACK leaves
   a cycle later. The scheduler takes no pick in a cycle that takes a wake or an answer (its tables are
   single-port), so a request leaves every 4 cycles while inputs arrive every other cycle. ACKs of new data

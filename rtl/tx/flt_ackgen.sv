@@ -334,12 +334,16 @@ module flt_ackgen #(
       .count_o    (frame_count)
   );
 
-  logic  [1:0] beat_q;
-  logic        beat_ready;
-  logic        beat_valid;
-  logic        beat_push;
-  logic        front_drop;
-  beat_t       beat;
+  logic                    [1:0] beat_q;
+  logic                          beat_ready;
+  logic                          beat_valid;
+  // Only whether the frame is passed is read
+  // verilator lint_off UNUSEDSIGNAL
+  flt_ackgen_pkg::passed_t       front_passed;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                          beat_push;
+  logic                          front_drop;
+  beat_t                         beat;
 
   // TRACKS OF THE QUEUED FRAMES
   // Each queued frame has its request's fields beside it. A raised frame
@@ -444,9 +448,16 @@ module flt_ackgen #(
     beat.port  = frame.port;
   end
 
-  assign beat_valid = frame_valid && !front_drop && (started || queued_fresh_q[queued_head_q]);
-  assign beat_push  = beat_valid && beat_ready;
-  assign frame_pop  = beat_push && beat.last || front_drop;
+  // A first beat does not go while a departure passes its frame, which is
+  // then changed in this cycle and sent after its checksum.
+  assign front_passed = flt_ackgen_pkg::passed(
+      front.fields, departed_valid_i, departed_conn_i, departed_ack_i, departed_window_i
+  );
+  assign beat_valid = frame_valid && !front_drop
+                      && (started || queued_fresh_q[queued_head_q] && !front_passed.raise
+                          && !front_passed.drop);
+  assign beat_push = beat_valid && beat_ready;
+  assign frame_pop = beat_push && beat.last || front_drop;
   assign frame_done = frame_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -334,6 +334,7 @@ module flt_ackgen #(
       .count_o    (frame_count)
   );
 
+  // Serializer signals that the tracks below depend on
   logic                    [1:0] beat_q;
   logic                          beat_ready;
   logic                          beat_valid;
@@ -406,7 +407,6 @@ module flt_ackgen #(
   end
 
   // BEAT SERIALIZER
-
   assign started    = beat_q != 2'd0;
   assign front_drop = frame_valid && !started && front.drop;
 

@@ -363,8 +363,8 @@ ACK class, which the egress serves before data, so no data segment of its
 port can start before it. Only a segment whose first beat is taken in the
 cycle the frame's first beat enters the output register can still leave
 ahead of it with newer values. A request still in placement's ACK queue is
-not seen, and that queue only holds requests while this unit's queue is
-full.
+not seen, nor is a request in the input register, and both only wait there
+while this unit's queue is full (run ``full_queue_1``).
 
 Generation check
 ----------------
@@ -586,6 +586,11 @@ and its cycle with the read cycle plus two.
      - the immediate one leaves with the record's ACK number and window and
        a correct checksum, the other two are dropped with one
        ``superseded_o`` pulse each
+   * - full queue (run ``full_queue_1`` only)
+     - output stalled, requests of other connections until 16 wait, then a
+       request that stays in the input register and a departure record of
+       its connection ahead of it
+     - the request leaves with the record's ACK number and window
    * - random
      - 4,000 requests, 5 percent stale, random output ready from 30 to 95
        percent, template reads at up to 50 percent and writes at 10 percent
@@ -613,6 +618,10 @@ and its cycle with the read cycle plus two.
    * - seed3
      - 1/16 size
      - pass
+   * - full_queue_1
+     - full size
+     - fails (listed in ``dv/known_failures.txt``): only the full-queue
+       phase, in which the passed request leaves with its old ACK number
 
 Each run decodes about 3,300 frames. Before the carry phase was added, a fold
 without its end-around carry passed every other phase, because the random

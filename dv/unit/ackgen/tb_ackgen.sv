@@ -901,6 +901,36 @@ module tb_ackgen #(
     check_accounts("in flight");
   endtask
 
+  // A request that waits in the input register while the queue is full, and
+  // a data segment of its connection that leaves with newer values meanwhile.
+  // By the rule for waiting requests the ACK must leave with the segment's
+  // ACK number and window.
+  task automatic test_full_queue();
+    ack_req_t  request;
+    conn_ref_t conn;
+    $display("request waiting outside a full queue");
+    drain();
+    clear_accounts();
+    ready_pct = 0;
+    for (int k = 10; k < Active && dut.u_queue.count_q != 5'd16; k++) begin
+      send(random_request(active[k], 0));
+      wait_cycles(4);
+    end
+    if (dut.u_queue.count_q != 5'd16) fail("request queue not full");
+    request = random_request(active[2], 0);
+    request.immediate = 1;
+    request.sack_count = 2'd0;
+    send(request);
+    wait_cycles(5);
+    conn = '{gen: model[int'(active[2])].gen, id: active[2]};
+    depart(0, conn, request.ack + 32'd1000, 16'h1000);
+    pending[int'(active[2])][$].ack = request.ack + 32'd1000;
+    pending[int'(active[2])][$].window = 16'h1000;
+    wait_cycles(10);
+    drain();
+    check_accounts("full queue");
+  endtask
+
   task automatic r_old_new(conn_id_t conn, gen_t gen);
     ack_req_t r = random_request(conn, 0);
     r.conn.gen = gen - 1'b1;
@@ -1019,30 +1049,7 @@ module tb_ackgen #(
     check_accounts("reset");
   endtask
 
-  // MAIN
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    $display("tb_ackgen: %0d connections, seed %0d", Conns, seed);
-
-    // Distinct connection numbers spread over the table
-    for (int k = 0; k < Active + Spare; k++) begin
-      conn_id_t conn;
-      bit fresh;
-      do begin
-        conn  = conn_id_t'($urandom_range(Conns - 1));
-        fresh = !model.exists(int'(conn));
-      end while (!fresh);
-      if (k < Active) active[k] = conn;
-      else spare[k-Active] = conn;
-      model[int'(conn)] = random_template(conn, -1);
-    end
-
-    @(posedge clk);
-    rst_n <= 1'b1;
-    wait_cycles(2);
-
-    foreach (model[conn]) install(conn_id_t'(conn), model[conn]);
+  task automatic run_all();
     test_sweep();
     test_latency();
     test_coalesce();
@@ -1074,6 +1081,34 @@ module tb_ackgen #(
     foreach (speed_cases[i]) begin
       measure(speed_cases[i].name, speed_cases[i].kind, speed_cases[i].reads, speed_cases[i].beats);
     end
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_ackgen: %0d connections, seed %0d", Conns, seed);
+
+    // Distinct connection numbers spread over the table
+    for (int k = 0; k < Active + Spare; k++) begin
+      conn_id_t conn;
+      bit fresh;
+      do begin
+        conn  = conn_id_t'($urandom_range(Conns - 1));
+        fresh = !model.exists(int'(conn));
+      end while (!fresh);
+      if (k < Active) active[k] = conn;
+      else spare[k-Active] = conn;
+      model[int'(conn)] = random_template(conn, -1);
+    end
+
+    @(posedge clk);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    foreach (model[conn]) install(conn_id_t'(conn), model[conn]);
+    if ($test$plusargs("full_queue")) test_full_queue();
+    else run_all();
 
     $display("%0d frames decoded and checked", frames_total);
     if (errors == 0) $display("TEST PASSED");

@@ -243,6 +243,9 @@ Features not built or not complete:
   table.
 
 Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a listed run stops after 120 s):
+- `ackgen/full_queue_1`: a request that waits in the ACK generator's input register while its 16-entry
+  queue is full misses a data segment of its connection that leaves meanwhile, and its ACK leaves with the
+  older ACK number and window. Requests in placement's ACK queue behave the same way.
 - `toe/b100_rx_drain_rate`: 64-byte island drains at line rate still drop frames at the input FIFO after
   the drain walker was made faster (64 to 73 segments on each of five connections). Before that change the
   walker read one chain buffer about every 6 cycles and its walk queue held commits in the fill bursts, and
@@ -289,10 +292,7 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   pure ACK. IP IDs already taken by grants that a read error cancels are skipped. The scheduler's port RAM
   is not reset, so install must write a connection's template before its first wake. The 9,216-byte grant
   cap of the four-port build is a constant. An RTO moves snd_nxt back to snd_una (go-back); transmit
-  pass-through handles one frame at a time (about 9 Gb/s with 533 to 700-cycle reads, no target set). A
-  request that waits in placement's ACK queue or the ACK generator's input register while the generator's
-  queue is full (16 connections with ACKs waiting) is not compared with the data segments that leave
-  meanwhile, so it can still follow one with an older ACK number. A held pure ACK holds the ACKs of other connections
+  pass-through handles one frame at a time (about 9 Gb/s with 533 to 700-cycle reads, no target set). A held pure ACK holds the ACKs of other connections
   behind it until the data segment leaves, and while any data segment waits to leave every pure ACK leaves
   a cycle later. The scheduler takes no pick in a cycle that takes a wake or an answer (its tables are
   single-port), so a request leaves every 4 cycles while inputs arrive every other cycle. ACKs of new data

@@ -1438,6 +1438,15 @@ module flt_toe
   conn_id_t retransmit_sent_conn;
   logic retransmit_stale;
 
+  // SEGMENTS SENT
+  // verilator lint_off UNUSEDSIGNAL
+  logic tso_sent_valid;  // no consumer on this branch
+  logic tso_sent_ready;
+  flt_tso_pkg::tso_sent_t tso_sent;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign tso_sent_ready = 1'b1;
+
   flt_tso_pair #(
       .CFG         (CFG),
       .ack_answer_t(flt_place_pkg::place_ack_answer_t),
@@ -1460,6 +1469,9 @@ module flt_toe
       .resume_valid_i     (send_resume),
       .resume_conn_i      (send_ctx_conn),
       .resume_seq_i       (send_resume_seq),
+      .una_valid_i        (rtx_req_valid && rtx_req.ack_valid),
+      .una_conn_i         (rtx_req.conn),
+      .una_i              (rtx_req.ack),
       .tpl_rd_valid_o     (tpl_rd_valid),
       .tpl_rd_ready_i     (tpl_rd_ready),
       .tpl_rd_conn_o      (tpl_rd_conn),
@@ -1497,6 +1509,9 @@ module flt_toe
       .retx_out_valid_o   (egress_valid[EG_RTX]),
       .retx_out_ready_i   (egress_ready[EG_RTX]),
       .retx_out_beat_o    (egress_beat[EG_RTX]),
+      .seg_sent_valid_o   (tso_sent_valid),
+      .seg_sent_ready_i   (tso_sent_ready),
+      .seg_sent_o         (tso_sent),
       .err_valid_o        (segment_error_valid),
       .err_ready_i        (segment_error_ready),
       .err_o              (segment_error),

@@ -29,6 +29,11 @@ module flt_tso #(
     input flt_pkg::conn_id_t resume_conn_i,
     input flt_pkg::seq_t     resume_seq_i,    // snd_nxt of the resumed connection
 
+    // NEW SND_UNA FROM THE CONNECTION PIPELINE
+    input logic               una_valid_i,
+    input flt_pkg::conn_ref_t una_conn_i,
+    input flt_pkg::seq_t      una_i,
+
     // TEMPLATE READ
     output logic                   tpl_rd_valid_o,
     input  logic                   tpl_rd_ready_i,
@@ -69,6 +74,11 @@ module flt_tso #(
     input  logic           out_ready_i,
     output flt_pkg::beat_t out_beat_o,
 
+    // SEGMENTS STARTED, IN THE CYCLE THEIR FIRST BEAT IS TAKEN
+    output logic                   seg_sent_valid_o,
+    output flt_tso_pkg::tso_sent_t seg_sent_o,
+    input  logic                   seg_sent_hold_i,   // start no frame not yet offered
+
     // READ ERRORS
     output logic                    err_valid_o,
     input  logic                    err_ready_i,
@@ -86,8 +96,10 @@ module flt_tso #(
 
   localparam int unsigned GrantCountBits = GrantSlotBits + 1;
   localparam int unsigned HdrPipe = 4;
-  localparam int unsigned FrameCountBits = 4;  // frames decided and not yet left stay below 16
+  localparam int unsigned FrameCountBits = 16;  // far more than decided and not yet left
   localparam int unsigned DrainDepth = 4;
+  localparam int unsigned ReadCountBits = 16;  // beats, far more than the buffer holds
+  localparam int unsigned StartDepth = 8;  // frames decided and not yet started
 
   typedef logic [SegSlotBits-1:0] slot_t;
   typedef logic [GrantSlotBits-1:0] grant_slot_t;
@@ -160,6 +172,43 @@ module flt_tso #(
       .wr_data_i(resume_seq_i)
   );
 
+  // ACKNOWLEDGED SEQUENCE
+  // The last snd_una reported for each connection, with its generation. A
+  // context write forgets it, and a read that finds another generation does
+  // not count.
+  typedef struct packed {
+    gen_t gen;
+    seq_t una;
+  } una_entry_t;
+
+  logic       [CFG.conn_count-1:0] una_known_q;
+  una_entry_t                      una_data;
+  una_entry_t                      una_write;
+
+  assign una_write = '{gen: una_conn_i.gen, una: una_i};
+
+  flt_ram_1r1w #(
+      .DEPTH(CFG.conn_count),
+      .WIDTH($bits(una_entry_t))
+  ) u_unas (
+      .clk_i    (clk_i),
+      .rd_en_i  (ctx_read),
+      .rd_addr_i(head.conn.id[ConnAddrBits-1:0]),
+      .rd_data_o(una_data),
+      .wr_en_i  (una_valid_i),
+      .wr_addr_i(una_conn_i.id[ConnAddrBits-1:0]),
+      .wr_data_i(una_write)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      una_known_q <= '0;
+    end else begin
+      if (ctx_write) una_known_q[ctx_wr_conn_i[ConnAddrBits-1:0]] <= 1'b0;
+      if (una_valid_i) una_known_q[una_conn_i.id[ConnAddrBits-1:0]] <= 1'b1;
+    end
+  end
+
   // GRANT INTAKE
   // The template and the context are read together. The template answers
   // two cycles after its read is taken and the context one cycle after.
@@ -196,6 +245,18 @@ module flt_tso #(
   logic ctx_hit;  // context write for the grant in intake
   logic ctx_forward_q;
   tso_ctx_t ctx_forward_data_q;
+  logic una_hit;  // snd_una of the connection in intake
+  logic una_forward_q;
+  seq_t una_forward_data_q;
+  logic una_read_known_q;
+  logic intake_una_known_q;
+  seq_t intake_una_q;
+  logic accept_una_known;
+  seq_t accept_una;
+  seq_t trim_una_q;
+  seq_t trim_gap_q;  // snd_una minus the first granted byte
+  logic trim_known_q;
+  logic trim;
 
   assign tpl_rd_valid_o = intake_q == IN_IDLE && head_valid && !pending_q
                           && grants_used_q < GrantCountBits'(GrantSlots);
@@ -221,6 +282,17 @@ module flt_tso #(
   assign ctx_hit = ctx_write
                    && ctx_wr_conn_i == (intake_q == IN_IDLE ? head.conn.id : intake_grant_q.conn.id);
 
+  assign una_hit = una_valid_i
+                   && una_conn_i == (intake_q == IN_IDLE ? head.conn : intake_grant_q.conn);
+
+  // A grant that snd_una has entered starts at snd_una. One that snd_una
+  // has passed whole keeps its range, and the issue stage reads none of it.
+  assign trim = trim_known_q && trim_gap_q != '0 && !trim_gap_q[31]
+                && trim_gap_q < 32'(intake_grant_q.length);
+
+  assign accept_una_known = una_hit || intake_una_known_q;
+  assign accept_una = una_hit ? una_i : intake_una_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       intake_q <= IN_IDLE;
@@ -232,6 +304,7 @@ module flt_tso #(
     end else begin
       if (head_ready) ctx_forward_q <= ctx_hit;
       if (head_ready) resume_forward_q <= resume_hit;
+      if (head_ready) una_forward_q <= una_hit;
       unique case (intake_q)
         IN_IDLE: if (head_ready) intake_q <= IN_CONTEXT;
         IN_CONTEXT: intake_q <= IN_TEMPLATE;
@@ -258,11 +331,32 @@ module flt_tso #(
                          : resume_forward_q ? resume_forward_data_q : resume_data;
     end
     if (intake_q == IN_TEMPLATE) resume_behind_q <= resume_gap[31] || resume_gap == '0;
+    if (head_ready) begin
+      una_forward_data_q <= una_i;
+      una_read_known_q   <= una_known_q[head.conn.id[ConnAddrBits-1:0]];
+    end
+    if (intake_q == IN_CONTEXT) begin
+      intake_una_known_q <= una_hit || una_forward_q
+                            || una_read_known_q && una_data.gen == intake_grant_q.conn.gen;
+      intake_una_q <= una_hit ? una_i : una_forward_q ? una_forward_data_q : una_data.una;
+    end else if (una_hit) begin
+      intake_una_known_q <= 1'b1;
+      intake_una_q       <= una_i;
+    end
     if (tpl_rd_rsp_valid_i) intake_tpl_q <= tpl_rd_rsp_data_i;
+    if (intake_q == IN_TEMPLATE) begin
+      trim_known_q <= intake_una_known_q;
+      trim_una_q   <= intake_una_q;
+      trim_gap_q   <= intake_una_q - intake_grant_q.seq;
+    end
     if (accept) begin
       pending_grant_q <= intake_grant_q;
-      pending_ctx_q   <= ctx_hit ? ctx_wr_data_i : intake_ctx_q;
-      pending_slot_q  <= grant_alloc_q;
+      if (trim) begin
+        pending_grant_q.seq    <= trim_una_q;
+        pending_grant_q.length <= intake_grant_q.length - GrantLenBits'(trim_gap_q);
+      end
+      pending_ctx_q  <= ctx_hit ? ctx_wr_data_i : intake_ctx_q;
+      pending_slot_q <= grant_alloc_q;
     end
   end
 
@@ -333,28 +427,78 @@ module flt_tso #(
   // A read error cancels every grant of its connection that is in the unit,
   // and a context write with a new generation cancels those of the old one.
   // Their segments are dropped, so a resume never sends bytes beyond a hole.
-  conn_ref_t                    grant_conn_q[GrantSlots];
+  conn_ref_t                    grant_conn_q                              [GrantSlots];
   logic        [GrantSlots-1:0] cancel_q;
+  logic        [GrantSlots-1:0] cancel_d;
   grant_slot_t                  check_grant;
+  grant_slot_t                  issue_slot_q;  // grant in the issue stage
+  grant_slot_t                  issue_slot_d;
+  logic                         issue_cancel_q;
 
   assign accept_cancel = pause_set && pause_conn == intake_grant_q.conn.id
                          || ctx_write && ctx_wr_conn_i == intake_grant_q.conn.id
                             && ctx_wr_data_i.gen != intake_grant_q.conn.gen;
 
+  always_comb begin
+    for (int unsigned g = 0; g < GrantSlots; g++) begin
+      cancel_d[g] = cancel_q[g];
+      if (accept && grant_alloc_q == grant_slot_t'(g)) begin
+        cancel_d[g] = accept_cancel;
+      end else if (pause_set && grant_conn_q[g].id == pause_conn
+                   || ctx_write && grant_conn_q[g].id == ctx_wr_conn_i
+                      && grant_conn_q[g].gen != ctx_wr_data_i.gen) begin
+        cancel_d[g] = 1'b1;
+      end
+    end
+  end
+
+  assign issue_slot_d = pending_take ? pending_slot_q : issue_slot_q;
+
+  // The issue stage sees a cancel in the next cycle, so no read of the
+  // grant is taken after the cycle of the context write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cancel_q <= '0;
+      cancel_q       <= '0;
+      issue_slot_q   <= '0;
+      issue_cancel_q <= 1'b0;
+    end else begin
+      cancel_q       <= cancel_d;
+      issue_slot_q   <= issue_slot_d;
+      issue_cancel_q <= cancel_d[issue_slot_d];
+    end
+  end
+
+  // SND_UNA OF EACH GRANT
+  // Follows the reports for the grant's connection from intake on. The issue
+  // stage trims or skips what it has passed, and emission drops a segment it
+  // has passed whole.
+  seq_t [GrantSlots-1:0] slot_una_q;
+  logic [GrantSlots-1:0] slot_una_known_q;
+  seq_t                  issue_una_q;
+  logic                  issue_una_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_una_known_q  <= '0;
+      issue_una_known_q <= 1'b0;
     end else begin
       for (int unsigned g = 0; g < GrantSlots; g++) begin
         if (accept && grant_alloc_q == grant_slot_t'(g)) begin
-          cancel_q[g] <= accept_cancel;
-        end else if (pause_set && grant_conn_q[g].id == pause_conn
-                     || ctx_write && grant_conn_q[g].id == ctx_wr_conn_i
-                        && grant_conn_q[g].gen != ctx_wr_data_i.gen) begin
-          cancel_q[g] <= 1'b1;
+          slot_una_known_q[g] <= accept_una_known;
+        end else if (una_valid_i && grant_conn_q[g] == una_conn_i) begin
+          slot_una_known_q[g] <= 1'b1;
         end
       end
+      issue_una_known_q <= slot_una_known_q[issue_slot_q];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned g = 0; g < GrantSlots; g++) begin
+      if (accept && grant_alloc_q == grant_slot_t'(g)) slot_una_q[g] <= accept_una;
+      else if (una_valid_i && grant_conn_q[g] == una_conn_i) slot_una_q[g] <= una_i;
+    end
+    issue_una_q <= slot_una_q[issue_slot_q];
   end
 
   always_ff @(posedge clk_i) begin
@@ -380,6 +524,30 @@ module flt_tso #(
 
   always_ff @(posedge clk_i) begin
     if (seg_write) seg_q[seg_write_slot] <= seg_write_data;
+  end
+
+  // A segment counts as acknowledged once snd_una is at or past its end.
+  // The flag is cleared when the slot is written and valid from the next
+  // cycle, long before the segment's beats have landed.
+  seq_t [SegSlots-1:0] seg_end_q;
+  logic [SegSlots-1:0] seg_acked_q;
+
+  always_ff @(posedge clk_i) begin
+    if (seg_write) seg_end_q[seg_write_slot] <= seg_write_data.seq + 32'(seg_write_data.length);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_acked_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < SegSlots; s++) begin
+        if (seg_write && seg_write_slot == slot_t'(s)) seg_acked_q[s] <= 1'b0;
+        else
+          seg_acked_q[s] <= slot_una_known_q[seg_q[s].grant] && seq_reached(
+              slot_una_q[seg_q[s].grant], seg_end_q[s]
+          );
+      end
+    end
   end
 
   // Segments retire in slot order and return their buffer beats and, for
@@ -418,6 +586,10 @@ module flt_tso #(
   end
 
   // ISSUE
+  logic           void_valid;
+  tso_tag_t       void_tag;
+  logic     [3:0] void_beat;
+
   flt_tso_issue #(
       .rd_req_t (rd_req_t),
       .BUF_BEATS(BUF_BEATS)
@@ -429,6 +601,9 @@ module flt_tso #(
       .in_grant_i    (pending_grant_q),
       .in_ctx_i      (pending_ctx_q),
       .in_slot_i     (pending_slot_q),
+      .cancel_i      (issue_cancel_q),
+      .una_known_i   (issue_una_known_q),
+      .una_i         (issue_una_q),
       .seg_valid_o   (seg_write),
       .seg_slot_o    (seg_write_slot),
       .seg_o         (seg_write_data),
@@ -436,7 +611,11 @@ module flt_tso #(
       .retire_beats_i(retire_beats),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
-      .rd_req_o      (rd_req_o)
+      .rd_req_o      (rd_req_o),
+      .void_valid_o  (void_valid),
+      .void_ready_i  (!rd_rsp_valid_i),
+      .void_tag_o    (void_tag),
+      .void_beat_o   (void_beat)
   );
 
   // LANDING
@@ -456,6 +635,9 @@ module flt_tso #(
       .rst_ni        (rst_ni),
       .rd_rsp_valid_i(rd_rsp_valid_i),
       .rd_rsp_i      (rd_rsp_i),
+      .void_valid_i  (void_valid && !rd_rsp_valid_i),
+      .void_tag_i    (void_tag),
+      .void_beat_i   (void_beat),
       .seg_valid_i   (seg_valid_q),
       .seg_i         (seg_q),
       .alloc_i       (seg_write),
@@ -495,6 +677,9 @@ module flt_tso #(
   );
 
   // EMISSION
+  logic emit_valid;
+  logic emit_ready;
+
   flt_tso_emit #(
       .ack_answer_t(ack_answer_t),
       .ack_sent_t  (ack_sent_t)
@@ -522,7 +707,7 @@ module flt_tso #(
       .seg_i              (seg_q),
       .status_i           (emit_status),
       .check_grant_o      (check_grant),
-      .cancelled_i        (cancel_q[check_grant]),
+      .cancelled_i        (cancel_q[check_grant] || seg_acked_q[drop_slot]),
       .pause_conn_o       (pause_conn),
       .pause_o            (pause_set),
       .hdr_rd_en_o        (hdr_rd_en),
@@ -538,21 +723,75 @@ module flt_tso #(
       .err_valid_o        (err_valid_o),
       .err_ready_i        (err_ready_i),
       .err_o              (err_o),
-      .out_valid_o        (out_valid_o),
-      .out_ready_i        (out_ready_i),
+      .out_valid_o        (emit_valid),
+      .out_ready_i        (emit_ready),
       .out_beat_o         (out_beat_o),
       .sent_o             (sent_o),
       .sent_conn_o        (sent_conn_o)
   );
 
+  // SEGMENTS STARTED
+  // Frames start in decision order, so each decision queues its record and
+  // the first beat taken pops it. While the hold is up, a first beat not yet
+  // offered is kept back, and one already offered stays offered.
+  tso_sent_t start_in;
+  logic      start_room;
+  logic      start_valid;
+  logic      frame_first;
+  logic      first_held;
+  logic      offered_q;
+
+  always_comb begin
+    start_in            = '0;
+    start_in.conn       = seg_q[drop_slot].conn;
+    start_in.seq        = seg_q[drop_slot].seq;
+    start_in.seq_end    = seg_end_q[drop_slot];
+    start_in.retransmit = 1'b0;
+  end
+
+  flt_fifo #(
+      .T    (tso_sent_t),
+      .DEPTH(StartDepth)
+  ) u_starts (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (hdr_rd_en),
+      .in_ready_o (start_room),
+      .in_data_i  (start_in),
+      .out_valid_o(start_valid),
+      .out_ready_i(frame_first),
+      .out_data_o (seg_sent_o),
+      .count_o    ()
+  );
+
+  assign first_held       = out_beat_o.first && seg_sent_hold_i && !offered_q;
+  assign out_valid_o      = emit_valid && !first_held;
+  assign emit_ready       = out_ready_i && !first_held;
+  assign frame_first      = out_valid_o && out_ready_i && out_beat_o.first;
+  assign seg_sent_valid_o = frame_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) offered_q <= 1'b0;
+    else offered_q <= out_valid_o && !out_ready_i;
+  end
+
   // CONTEXT WRITE DRAIN
   // Frames leave in decision order, so a write is done once as many frames
   // have left as had been decided up to its cycle. Segments decided later
-  // see the cancel and are dropped.
+  // see the cancel and are dropped. The write also waits for the beats of
+  // every read taken up to its cycle, because later reads of its grants are
+  // not issued.
   typedef struct packed {
     conn_id_t                  conn;
     logic [FrameCountBits-1:0] mark;
+    logic [ReadCountBits-1:0]  reads;
   } drain_t;
+
+  logic   [ ReadCountBits-1:0] reads_issued_q;
+  logic   [ ReadCountBits-1:0] reads_landed_q;
+  logic   [ ReadCountBits-1:0] reads_issued_d;
+  logic   [ ReadCountBits-1:0] reads_behind;
+  logic   [FrameCountBits-1:0] frames_behind;
 
   logic   [FrameCountBits-1:0] decided_q;
   logic   [FrameCountBits-1:0] left_q;
@@ -563,8 +802,27 @@ module flt_tso #(
   drain_t                      drain_head;
 
   assign frame_left = out_valid_o && out_ready_i && out_beat_o.last;
-  assign drain_in   = '{conn: ctx_wr_conn_i, mark: decided_q + FrameCountBits'(hdr_rd_en)};
-  assign drain_pop  = drain_valid && left_q == drain_head.mark;
+  assign reads_issued_d = reads_issued_q
+                          + (rd_req_valid_o && rd_req_ready_i ? ReadCountBits'(rd_req_o.len) + 1'b1 : '0);
+  assign reads_behind = reads_landed_q - drain_head.reads;
+  assign frames_behind = left_q - drain_head.mark;
+  assign drain_in = '{
+          conn: ctx_wr_conn_i,
+          mark: decided_q + FrameCountBits'(hdr_rd_en),
+          reads: reads_issued_d
+      };
+  assign drain_pop = drain_valid && !frames_behind[FrameCountBits-1]
+                     && !reads_behind[ReadCountBits-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_issued_q <= '0;
+      reads_landed_q <= '0;
+    end else begin
+      reads_issued_q <= reads_issued_d;
+      reads_landed_q <= reads_landed_q + ReadCountBits'(rd_rsp_valid_i);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -639,6 +897,23 @@ module flt_tso #(
     (grant_valid_i |-> 32'(grant_i.conn.id) < CFG.conn_count)
     and (ctx_wr_valid_i |-> 32'(ctx_wr_conn_i) < CFG.conn_count));
 
+  reads_open_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reads_issued_q - reads_landed_q <= ReadCountBits'(BUF_BEATS));
+
+  drain_reads_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_valid |-> reads_behind < ReadCountBits'(4 * BUF_BEATS)
+                    || reads_behind[ReadCountBits-1]);
+
+  start_record_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hdr_rd_en |-> start_room) and (frame_first |-> start_valid));
+
+  first_offer_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i |=> out_valid_o);
+
   frames_open_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     FrameCountBits'(decided_q - left_q) < FrameCountBits'(8));
@@ -650,7 +925,7 @@ module flt_tso #(
   idle_in_reset :
   assert property (@(posedge clk_i)
     !rst_ni |-> !grant_ready_o && !ctx_wr_ready_o && !tpl_rd_valid_o && !rd_req_valid_o
-                && !out_valid_o && !err_valid_o && !ctx_done_o && !ack_lookup_valid_o
+                && !out_valid_o && !err_valid_o && !ctx_done_o && !ack_lookup_valid_o && !seg_sent_valid_o
                 && !ack_sent_valid_o && !order_busy_o && !order_hold_o && !departed_valid_o);
 `endif
 

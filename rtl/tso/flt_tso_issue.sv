@@ -16,6 +16,11 @@ module flt_tso_issue #(
     // verilator lint_on UNUSEDSIGNAL
     input  logic                    [flt_tso_pkg::GrantSlotBits-1:0] in_slot_i,
 
+    // STATE OF THE GRANT BEING READ
+    input logic          cancel_i,     // cancelled, from the cycle after the cancel
+    input logic          una_known_i,
+    input flt_pkg::seq_t una_i,        // snd_una of its connection
+
     // SEGMENT TABLE WRITES
     output logic                                                 seg_valid_o,
     output logic                  [flt_tso_pkg::SegSlotBits-1:0] seg_slot_o,
@@ -28,7 +33,13 @@ module flt_tso_issue #(
     // READ REQUESTS
     output logic    rd_req_valid_o,
     input  logic    rd_req_ready_i,
-    output rd_req_t rd_req_o
+    output rd_req_t rd_req_o,
+
+    // BEATS OF BURSTS NOT READ, TO THE LANDING
+    output logic                        void_valid_o,
+    input  logic                        void_ready_i,
+    output flt_tso_pkg::tso_tag_t       void_tag_o,
+    output logic                  [3:0] void_beat_o
 );
 
   import flt_pkg::*;
@@ -54,7 +65,8 @@ module flt_tso_issue #(
     ST_CHECK,
     ST_SEG_SIZE,
     ST_SEG_WRITE,
-    ST_ISSUE
+    ST_ISSUE,
+    ST_VOID
   } state_e;
 
   state_e state_q;
@@ -85,6 +97,7 @@ module flt_tso_issue #(
   logic [SegLenBits-1:0] seg_length_q;
   logic seg_last_q;
   offset_t seg_end_q;  // aligned offset of the segment's last byte
+  seq_t seg_next_seq_q;  // sequence after the segment being cut
   slot_t alloc_slot_q;
   logic [SlotCountBits-1:0] slots_used_q;
 
@@ -109,10 +122,18 @@ module flt_tso_issue #(
   logic covered;
   logic has_room;
   logic slot_free;
+  logic request_q;
+  logic passed_q;  // snd_una is at or past the end of every segment cut
+  logic skip;
 
-  assign covered   = seg_covered_q >= burst_end_q;
-  assign has_room  = buf_used_q <= room_limit_q;
+  assign covered = seg_covered_q >= burst_end_q;
+  assign has_room = buf_used_q <= room_limit_q;
   assign slot_free = slots_used_q < SlotCountBits'(SegSlots);
+
+  // A burst whose segments are cancelled or all acknowledged is not read.
+  // Its beats go to the landing as zeros instead, so that those segments
+  // complete and are dropped in order.
+  assign skip = cancel_i || passed_q;
 
   // Tag segment: the one that holds the burst's last byte. Segments are
   // allocated only until the burst is covered, so it is the newest one.
@@ -122,20 +143,34 @@ module flt_tso_issue #(
 
   logic issue_fire;
   logic seg_fire;
+  logic void_last;
+  logic void_enter;
+  logic burst_done;
+  logic [3:0] void_beat_q;
 
   assign in_ready_o = state_q == ST_IDLE;
+  assign rd_req_valid_o = request_q && !skip;
   assign issue_fire = rd_req_valid_o && rd_req_ready_i;
-  assign seg_fire   = state_q == ST_SEG_WRITE;
+  assign seg_fire = state_q == ST_SEG_WRITE;
+  assign void_valid_o = state_q == ST_VOID;
+  assign void_last = void_valid_o && void_ready_i && 5'(void_beat_q) == burst_beats_q - 5'd1;
+  assign burst_done = issue_fire || void_last;
+
+  // Void beats land before the burst is done, so the buffer counts them from
+  // the start, as it counts a read from its request
+  assign void_enter = skip && (state_q == ST_ISSUE
+                               || state_q == ST_CHECK && (covered || seg_done_q) && has_room);
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= ST_IDLE;
-      rd_req_valid_o <= 1'b0;
-      alloc_slot_q   <= '0;
-      slots_used_q   <= '0;
-      buf_used_q     <= '0;
-      grant_base_q   <= '0;
+      state_q      <= ST_IDLE;
+      request_q    <= 1'b0;
+      void_beat_q  <= '0;
+      alloc_slot_q <= '0;
+      slots_used_q <= '0;
+      buf_used_q   <= '0;
+      grant_base_q <= '0;
     end else begin
       unique case (state_q)
         ST_IDLE:      if (in_valid_i) state_q <= ST_SETUP;
@@ -147,16 +182,32 @@ module flt_tso_issue #(
           if (!covered && !seg_done_q) begin
             if (slot_free) state_q <= ST_SEG_SIZE;
           end else if (has_room) begin
-            state_q        <= ST_ISSUE;
-            rd_req_valid_o <= 1'b1;
+            if (skip) begin
+              state_q <= ST_VOID;
+            end else begin
+              state_q   <= ST_ISSUE;
+              request_q <= 1'b1;
+            end
           end
         end
         ST_SEG_SIZE:  state_q <= ST_SEG_WRITE;
         ST_SEG_WRITE: state_q <= ST_CHECK;
+        // A request not yet taken is withdrawn when its burst turns void
         ST_ISSUE: begin
-          if (issue_fire) begin
-            rd_req_valid_o <= 1'b0;
-            state_q <= burst_last_q ? ST_IDLE : ST_PREP;
+          if (skip) begin
+            request_q <= 1'b0;
+            state_q   <= ST_VOID;
+          end else if (issue_fire) begin
+            request_q <= 1'b0;
+            state_q   <= burst_last_q ? ST_IDLE : ST_PREP;
+            if (burst_last_q) grant_base_q <= grant_base_q + buf_index_t'(total_beats_q);
+          end
+        end
+        ST_VOID: begin
+          if (void_valid_o && void_ready_i) void_beat_q <= void_beat_q + 4'd1;
+          if (void_last) begin
+            void_beat_q <= '0;
+            state_q     <= burst_last_q ? ST_IDLE : ST_PREP;
             if (burst_last_q) grant_base_q <= grant_base_q + buf_index_t'(total_beats_q);
           end
         end
@@ -165,7 +216,7 @@ module flt_tso_issue #(
 
       if (seg_fire) alloc_slot_q <= alloc_slot_q + slot_t'(1);
       slots_used_q <= slots_used_q + SlotCountBits'(seg_fire) - SlotCountBits'(retire_i);
-      buf_used_q <= buf_used_q + (issue_fire ? UsedBits'(burst_beats_q) : '0)
+      buf_used_q <= buf_used_q + (issue_fire || void_enter ? UsedBits'(burst_beats_q) : '0)
                     - (retire_i ? UsedBits'(retire_beats_i) : '0);
     end
   end
@@ -214,6 +265,7 @@ module flt_tso_issue #(
         seg_length_q <= surplus_q > 0 ? SegLenBits'(mss_q) : SegLenBits'(remaining_q);
         seg_end_q    <= seg_start_q + (surplus_q > 0 ? offset_t'(mss_q) : offset_t'(remaining_q))
                         - offset_t'(1);
+        seg_next_seq_q <= seg_seq_q + (surplus_q > 0 ? 32'(mss_q) : 32'(remaining_q));
       end
       ST_SEG_WRITE: begin
         remaining_q   <= GrantLenBits'(surplus_q);
@@ -222,16 +274,32 @@ module flt_tso_issue #(
         seg_covered_q <= seg_end_q + offset_t'(1);
         seg_done_q    <= seg_last_q;
         seg_index_q   <= seg_index_q + 16'd1;
-        seg_seq_q     <= seg_seq_q + 32'(seg_length_q);
+        seg_seq_q     <= seg_next_seq_q;
       end
-      ST_ISSUE: begin
-        if (issue_fire) begin
+      ST_ISSUE, ST_VOID: begin
+        if (burst_done) begin
           next_q        <= next_q + offset_t'({burst_beats_q, 5'd0});
           ring_offset_q <= (ring_offset_q + {22'd0, burst_beats_q, 5'd0}) & ring_mask_q;
         end
       end
       default: ;
     endcase
+  end
+
+  // The check follows the segment just cut, so that a burst decided right
+  // after a cut never counts its new segment as acknowledged.
+  seq_t cut_end;
+
+  assign cut_end = state_q == ST_SEG_WRITE ? seg_next_seq_q : seg_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= 1'b0;
+    end else if (state_q == ST_IDLE || state_q == ST_SETUP) begin
+      passed_q <= 1'b0;
+    end else begin
+      passed_q <= una_known_i && seq_reached(una_i, cut_end);
+    end
   end
 
   // SEGMENT OUTPUT
@@ -258,6 +326,9 @@ module flt_tso_issue #(
   // READ REQUEST
   tso_tag_t tag;
 
+  assign void_tag_o  = tag;
+  assign void_beat_o = void_beat_q;
+
   always_comb begin
     tag           = '0;
     tag.slot      = tag_slot;
@@ -272,9 +343,12 @@ module flt_tso_issue #(
   // ASSERTIONS
   request_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+    rd_req_valid_o && !rd_req_ready_i && !skip |=> (rd_req_valid_o || skip) && $stable(
       rd_req_o
   ));
+
+  void_not_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(void_valid_o && request_q));
 
   burst_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -303,7 +377,7 @@ module flt_tso_issue #(
   end
 
   idle_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !rd_req_valid_o && !seg_valid_o);
+  assert property (@(posedge clk_i) !rst_ni |-> !rd_req_valid_o && !seg_valid_o && !void_valid_o);
 `endif
 
 endmodule

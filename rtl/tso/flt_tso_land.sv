@@ -12,6 +12,14 @@ module flt_tso_land #(
     input rd_rsp_t rd_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
 
+    // BEATS OF BURSTS NOT READ, ONLY IN CYCLES WITHOUT READ DATA
+    input logic                        void_valid_i,
+    // The spare bits of the tag are not used
+    // verilator lint_off UNUSEDSIGNAL
+    input flt_tso_pkg::tso_tag_t       void_tag_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                  [3:0] void_beat_i,
+
     // SEGMENT TABLE
     input logic                  [   flt_tso_pkg::SegSlots-1:0] seg_valid_i,
     input flt_tso_pkg::tso_seg_t [   flt_tso_pkg::SegSlots-1:0] seg_i,
@@ -47,7 +55,7 @@ module flt_tso_land #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) one_valid_q <= 1'b0;
-    else one_valid_q <= rd_rsp_valid_i;
+    else one_valid_q <= rd_rsp_valid_i || void_valid_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -57,6 +65,11 @@ module flt_tso_land #(
       one_slot_q <= tag.slot;
       // EXOKAY counts as OKAY
       one_resp_q <= rd_rsp_i.resp == RESP_EXOKAY ? RESP_OKAY : rd_rsp_i.resp;
+    end else if (void_valid_i) begin
+      one_data_q <= '0;
+      one_beat_q <= void_tag_i.beat + buf_index_t'(void_beat_i);
+      one_slot_q <= void_tag_i.slot;
+      one_resp_q <= RESP_OKAY;
     end
   end
 
@@ -241,6 +254,9 @@ module flt_tso_land #(
   prev_slot_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     two_valid_q && prev_hit |-> seg_valid_i[two_slot_q-slot_t'(1)]);
+
+  void_in_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(void_valid_i && rd_rsp_valid_i));
 
   alloc_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !hit[alloc_slot_i]);

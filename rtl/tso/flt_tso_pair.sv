@@ -31,6 +31,11 @@ module flt_tso_pair #(
     input flt_pkg::conn_id_t resume_conn_i,
     input flt_pkg::seq_t     resume_seq_i,
 
+    // NEW SND_UNA FROM THE CONNECTION PIPELINE
+    input logic               una_valid_i,
+    input flt_pkg::conn_ref_t una_conn_i,
+    input flt_pkg::seq_t      una_i,
+
     // TEMPLATE READ
     output logic                   tpl_rd_valid_o,
     input  logic                   tpl_rd_ready_i,
@@ -78,6 +83,11 @@ module flt_tso_pair #(
     input  logic           retx_out_ready_i,
     output flt_pkg::beat_t retx_out_beat_o,
 
+    // SEGMENTS SENT, BOTH PATHS IN THE ORDER THEIR FIRST BEATS WERE TAKEN
+    output logic                   seg_sent_valid_o,
+    input  logic                   seg_sent_ready_i,
+    output flt_tso_pkg::tso_sent_t seg_sent_o,
+
     // READ ERRORS OF BOTH PATHS
     output logic                    err_valid_o,
     input  logic                    err_ready_i,
@@ -102,6 +112,8 @@ module flt_tso_pair #(
   localparam int unsigned RetxPath = 1;
   localparam int unsigned DoneCountBits = 3;  // each path holds at most four writes
   localparam int unsigned AnswerDelay = 3;
+  localparam int unsigned SentDepth = 8;
+  localparam int unsigned SentPtrBits = $clog2(SentDepth);
 
   // PER-PATH SIGNALS
   logic       [Paths-1:0] grant_valid;
@@ -137,6 +149,9 @@ module flt_tso_pair #(
   ack_sent_t              sent_ack       [Paths];
   logic       [Paths-1:0] order_busy;
   logic       [Paths-1:0] order_hold;
+  logic       [Paths-1:0] start_valid;
+  tso_sent_t              start          [Paths];
+  logic                   start_hold;
 
   assign grant_valid[NewPath]  = grant_valid_i;
   assign grant_valid[RetxPath] = retx_grant_valid_i;
@@ -199,6 +214,9 @@ module flt_tso_pair #(
         .resume_valid_i     (resume_valid_i),
         .resume_conn_i      (resume_conn_i),
         .resume_seq_i       (resume_seq_i),
+        .una_valid_i        (una_valid_i),
+        .una_conn_i         (una_conn_i),
+        .una_i              (una_i),
         .ack_lookup_ready_i (lookup_ready[p]),
         .ack_lookup_valid_o (lookup_valid[p]),
         .ack_lookup_o       (lookup[p]),
@@ -229,6 +247,9 @@ module flt_tso_pair #(
         .out_valid_o        (beat_valid[p]),
         .out_ready_i        (beat_ready[p]),
         .out_beat_o         (beat[p]),
+        .seg_sent_valid_o   (start_valid[p]),
+        .seg_sent_o         (start[p]),
+        .seg_sent_hold_i    (start_hold),
         .err_valid_o        (err_valid[p]),
         .err_ready_i        (err_ready[p]),
         .err_o              (err[p]),
@@ -336,6 +357,49 @@ module flt_tso_pair #(
     end
   end
 
+  // SEGMENTS SENT
+  // Both paths can start a frame in one cycle, new data first in the queue.
+  // New frames are held once four places are taken, which leaves room for
+  // the first beats already offered.
+  tso_sent_t [SentDepth-1:0] sent_q;
+  logic [SentPtrBits-1:0] sent_head_q;
+  logic [SentPtrBits-1:0] sent_tail_q;
+  logic [SentPtrBits:0] sent_count_q;
+  logic sent_pop;
+
+  assign start_hold       = sent_count_q >= (SentPtrBits + 1)'(SentDepth - 4);
+  assign seg_sent_valid_o = sent_count_q != '0;
+  assign seg_sent_o       = sent_q[sent_head_q];
+  assign sent_pop         = seg_sent_valid_o && seg_sent_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_head_q  <= '0;
+      sent_tail_q  <= '0;
+      sent_count_q <= '0;
+    end else begin
+      sent_head_q <= sent_head_q + SentPtrBits'(sent_pop);
+      sent_tail_q  <= sent_tail_q + SentPtrBits'(start_valid[NewPath])
+                      + SentPtrBits'(start_valid[RetxPath]);
+      sent_count_q <= sent_count_q + (SentPtrBits + 1)'(start_valid[NewPath])
+                      + (SentPtrBits + 1)'(start_valid[RetxPath]) - (SentPtrBits + 1)'(sent_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_valid[NewPath]) begin
+      sent_q[sent_tail_q] <= start[NewPath];
+    end
+    if (start_valid[RetxPath]) begin
+      sent_q[sent_tail_q+SentPtrBits'(start_valid[NewPath])] <= '{
+          conn: start[RetxPath].conn,
+          seq: start[RetxPath].seq,
+          seq_end: start[RetxPath].seq_end,
+          retransmit: 1'b1
+      };
+    end
+  end
+
   // CONTEXT WRITE DONE
   // Both paths report their writes in write order. The second report of each
   // write gives the done pulse.
@@ -347,7 +411,9 @@ module flt_tso_pair #(
     done      = 1'b0;
     done_conn = ctx_done_conn[NewPath];
     if (&ctx_done) begin
+      // The path behind reports the older write
       done = 1'b1;
+      if (early_q[NewPath] != '0) done_conn = ctx_done_conn[RetxPath];
     end else if (ctx_done[NewPath] && early_q[RetxPath] != '0) begin
       done = 1'b1;
     end else if (ctx_done[RetxPath] && early_q[NewPath] != '0) begin
@@ -402,7 +468,17 @@ module flt_tso_pair #(
 
   done_same_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    &ctx_done |-> ctx_done_conn[NewPath] == ctx_done_conn[RetxPath]);
+    &ctx_done && early_q[NewPath] == '0 && early_q[RetxPath] == '0
+    |-> ctx_done_conn[NewPath] == ctx_done_conn[RetxPath]);
+
+  sent_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_count_q <= (SentPtrBits + 1)'(SentDepth));
+
+  sent_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_sent_valid_o && !seg_sent_ready_i |=> seg_sent_valid_o && $stable(
+      seg_sent_o
+  ));
 
   lookup_in_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lookup_valid & ~lookup_ready) == '0);
@@ -410,7 +486,7 @@ module flt_tso_pair #(
   idle_in_reset :
   assert property (@(posedge clk_i)
     !rst_ni |-> !tpl_rd_valid_o && !err_valid_o && !ctx_done_o && !ctx_wr_ready_o
-                && !ack_lookup_valid_o && !ack_sent_valid_o);
+                && !ack_lookup_valid_o && !ack_sent_valid_o && !seg_sent_valid_o);
 `endif
 
 endmodule

@@ -18,6 +18,11 @@ package flt_tso_pkg;
   localparam int unsigned MaxMss = 8920;  // 9,014-byte frame with a 94-byte header
   localparam int unsigned BurstBytes = 512;
 
+  // True when sequence number value is at or past mark (modulo 2^32)
+  function automatic logic seq_reached(seq_t value, seq_t mark);
+    return $signed(value - mark) >= 0;
+  endfunction
+
   // PORTS
   // Grant of one range of data. The per-segment header fields are derived
   // from it, and every segment of the grant carries its timestamps. The ACK

@@ -109,6 +109,13 @@ module tb_tso #(
   logic                         rvalid;
   logic                         rready;
 
+  logic                         una_valid = 1'b0;
+  conn_ref_t                    una_conn;
+  seq_t                         una_seq;
+  logic                         seg_sent_valid;
+  logic                         seg_sent_ready = 1'b1;
+  tso_sent_t                    seg_sent;
+
   logic            [       1:0] departed_valid;
   conn_ref_t       [       1:0] departed_conn;
   seq_t            [       1:0] departed_ack;
@@ -134,6 +141,9 @@ module tb_tso #(
       .resume_valid_i     (resume_valid),
       .resume_conn_i      (resume_conn),
       .resume_seq_i       (resume_seq),
+      .una_valid_i        (una_valid),
+      .una_conn_i         (una_conn),
+      .una_i              (una_seq),
       .ack_lookup_valid_o (ack_lookup_valid),
       .ack_lookup_o       (ack_lookup),
       .ack_answer_valid_i (ack_answer_valid),
@@ -171,6 +181,9 @@ module tb_tso #(
       .retx_out_valid_o   (retx_out_valid),
       .retx_out_ready_i   (retx_out_ready),
       .retx_out_beat_o    (retx_out_beat),
+      .seg_sent_valid_o   (seg_sent_valid),
+      .seg_sent_ready_i   (seg_sent_ready),
+      .seg_sent_o         (seg_sent),
       .err_valid_o        (err_valid),
       .err_ready_i        (err_ready),
       .err_o              (err),
@@ -310,6 +323,9 @@ module tb_tso #(
   longint retx_taken_cycle = 0;
   longint retx_frame_cycle = 0;
   int ctx_written[$];  // context writes awaiting their done pulse
+  longint unsigned ctx_written_at[$];  // memory model cycle of each of them
+  bit watch_reads = 0;  // reads of a rewritten connection's ring fail until its done pulse
+  longint read_watch[int];  // cycle of the write, by connection
   int ctx_done_pulses = 0;
   bit grant_expected[$];  // grant creates frames (not stale, not refused)
 
@@ -437,7 +453,11 @@ module tb_tso #(
   // One pulse per write, in write order. Frames of an older generation may
   // still leave before it, never after it.
   always @(posedge clk) begin
-    if (rst_n && ctx_valid && ctx_ready) ctx_written.push_back(int'(ctx_conn));
+    if (rst_n && ctx_valid && ctx_ready) begin
+      ctx_written.push_back(int'(ctx_conn));
+      ctx_written_at.push_back(mem.cycle);
+      if (watch_reads) read_watch[int'(ctx_conn)] = cycle;
+    end
     if (rst_n && ctx_done) begin
       int c;
       expect_t kept[$];
@@ -445,9 +465,25 @@ module tb_tso #(
       if (ctx_written.size() == 0) begin
         fail($sformatf("context done for connection %0d without a write", ctx_done_conn));
       end else begin
+        longint unsigned written_at;
         c = ctx_written.pop_front();
+        written_at = ctx_written_at.pop_front();
         if (int'(ctx_done_conn) != c)
           fail($sformatf("context done for connection %0d, expected %0d", ctx_done_conn, c));
+        // Every read of the ring issued before the write has been answered
+        if (conns.exists(
+                c
+            ) && mem.open_in(
+                conns[c].ctx.ring_base, 64'd1 << conns[c].ctx.ring_log2, written_at
+            ) != 0)
+          fail($sformatf(
+               "connection %0d: context done with %0d reads of its ring open",
+               c,
+               mem.open_in(
+                   conns[c].ctx.ring_base, 64'd1 << conns[c].ctx.ring_log2, written_at
+               )
+               ));
+        read_watch.delete(c);
         kept.delete();
         if (expected.exists(c)) begin
           foreach (expected[c][i]) if (!expected[c][i].optional) kept.push_back(expected[c][i]);
@@ -546,6 +582,168 @@ module tb_tso #(
              "connection %0d: ACK sent 0x%h tag %0d not answered", c, ack_sent.ack, ack_sent.tag));
     end
   end
+
+  // READS AGAINST SND_UNA AND CONTEXT WRITES
+  // A burst whose every byte lies below a snd_una reported UnaToRead cycles
+  // before it was taken must not be read, nor any burst of a ring rewritten
+  // while the write is watched.
+  localparam int UnaToRead = 8;
+  localparam int UnaToFrame = 600;  // decision to first beat, with a frame streaming ahead
+
+  seq_t   una_at          [int];
+  longint una_cycle       [int];
+  int     reads_below = 0;
+
+  function automatic int conn_of_address(longint unsigned address);
+    int c;
+    c = int'((address - RingArea) / RingSpacing);
+    return conns.exists(
+        c
+    ) && address >= conns[c].ctx.ring_base &&
+        address < conns[c].ctx.ring_base + (64'd1 << conns[c].ctx.ring_log2) ? c : -1;
+  endfunction
+
+  // Sequence number of the ring byte at address, the one nearest to snd_una
+  function automatic seq_t seq_of_address(int c, longint unsigned address);
+    seq_t offset;
+    seq_t ring_mask;
+    seq_t half;
+    ring_mask = (32'd1 << conns[c].ctx.ring_log2) - 1;
+    half = 32'd1 << (conns[c].ctx.ring_log2 - 1);
+    offset = 32'(address - conns[c].ctx.ring_base);
+    return una_at[c] + (((offset - (una_at[c] - conns[c].ctx.iss - 32'd1) + half) & ring_mask) - half);
+  endfunction
+
+  function automatic void check_read(axi_rd_req_t req);
+    int   c;
+    seq_t last;
+    c = conn_of_address(req.addr);
+    if (c < 0) return;
+    if (read_watch.exists(c) && cycle > read_watch[c])
+      fail($sformatf(
+           "connection %0d: read at 0x%h after the context write of cycle %0d",
+           c,
+           req.addr,
+           read_watch[c]
+           ));
+    if (!una_at.exists(c) || cycle < una_cycle[c] + UnaToRead) return;
+    last = seq_of_address(c, req.addr + 64'(32 * (int'(req.len) + 1)) - 1);
+    if ($signed(una_at[c] - last) > 0) begin
+      reads_below++;
+      fail($sformatf(
+           "connection %0d: burst at 0x%h ending at seq 0x%h read, snd_una 0x%h reported at %0d",
+           c,
+           req.addr,
+           last,
+           una_at[c],
+           una_cycle[c]
+           ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rd_req_valid && rd_req_ready) check_read(rd_req);
+    if (rst_n && retx_rd_req_valid && retx_rd_req_ready) check_read(retx_rd_req);
+  end
+
+  // Reports snd_una of connection c. Expected segments that it passes whole
+  // may still leave if they were decided before it.
+  task automatic report_una(int c, seq_t una);
+    @(posedge clk);
+    una_valid <= 1'b1;
+    una_conn  <= '{id: conn_id_t'(c), gen: conns[c].ctx.gen};
+    una_seq   <= una;
+    una_at[c] = una;
+    una_cycle[c] = cycle;
+    foreach (expected[c][i]) begin
+      if ($signed(una - (expected[c][i].seq + 32'(expected[c][i].length))) >= 0)
+        expected[c][i].optional = 1;
+    end
+    if ($signed(una - conns[c].sent_next) > 0) conns[c].sent_next = una;
+    @(posedge clk);
+    una_valid <= 1'b0;
+  endtask
+
+  // SEGMENTS SENT
+  // One record per frame started on either output, in first-beat order,
+  // new data first when both start in one cycle. The fields come from the
+  // frame once it has been parsed.
+  typedef struct {
+    bit        filled;
+    conn_ref_t conn;
+    seq_t      seq;
+    seq_t      seq_end;
+    bit        retransmit;
+  } start_t;
+
+  start_t    start_want                                                        [$];
+  tso_sent_t start_seen                                                        [$];
+  int        start_base = 0;  // index of start_want[0] since the last reset
+  int        start_open                                                        [2];
+  int        starts_checked = 0;
+  int        starts_reset = 0;  // frames started whose records a reset dropped
+  int        sent_ready_percent = 70;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      starts_reset += start_want.size();
+      start_want.delete();
+      start_seen.delete();
+      start_base = 0;
+      seg_sent_ready <= 1'b0;
+    end else begin
+      if (out_valid && out_ready && out_beat.first) begin
+        start_open[0] = start_base + start_want.size();
+        start_want.push_back('{filled: 0, conn: '0, seq: '0, seq_end: '0, retransmit: 0});
+      end
+      if (retx_out_valid && retx_out_ready && retx_out_beat.first) begin
+        start_open[1] = start_base + start_want.size();
+        start_want.push_back('{filled: 0, conn: '0, seq: '0, seq_end: '0, retransmit: 1});
+      end
+      if (seg_sent_valid && seg_sent_ready) start_seen.push_back(seg_sent);
+      seg_sent_ready <= $urandom_range(99) < sent_ready_percent;
+    end
+  end
+
+  function automatic void fill_start(bit on_retx, conn_ref_t conn, seq_t seq, int payload);
+    int i;
+    i = start_open[on_retx] - start_base;
+    if (i < 0 || i >= start_want.size()) return;
+    start_want[i].filled  = 1;
+    start_want[i].conn    = conn;
+    start_want[i].seq     = seq;
+    start_want[i].seq_end = seq + 32'(payload);
+  endfunction
+
+  always @(negedge clk) begin
+    while (start_seen.size() != 0 && start_want.size() != 0 && start_want[0].filled) begin
+      start_t    want;
+      tso_sent_t seen;
+      want = start_want.pop_front();
+      seen = start_seen.pop_front();
+      start_base++;
+      starts_checked++;
+      if (seen.conn != want.conn || seen.seq != want.seq || seen.seq_end != want.seq_end
+          || seen.retransmit != want.retransmit)
+        fail($sformatf(
+             "segment sent: connection %0d gen %0d seq 0x%h to 0x%h retransmit %0d, expected %0d gen %0d 0x%h to 0x%h retransmit %0d",
+             seen.conn.id,
+             seen.conn.gen,
+             seen.seq,
+             seen.seq_end,
+             seen.retransmit,
+             want.conn.id,
+             want.conn.gen,
+             want.seq,
+             want.seq_end,
+             want.retransmit
+             ));
+    end
+    if (start_seen.size() > start_want.size())
+      fail($sformatf("%0d segment records without a frame started", start_seen.size()));
+  end
+
+
 
   // LATENCY PROBES
   longint grant_cycle = 0;
@@ -785,6 +983,20 @@ module tb_tso #(
     if (!e.optional) conns[c].sent_next = seq + 32'(payload);
     conns[c].frames++;
 
+    fill_start(on_retx, e.grant.conn, seq, payload);
+    if (una_at.exists(
+            c
+        ) && $signed(
+            una_at[c] - (seq + 32'(payload))
+        ) >= 0 && (on_retx ? retx_frame_cycle : new_first_cycle) > una_cycle[c] + UnaToFrame)
+      fail($sformatf(
+           "connection %0d: segment 0x%h to 0x%h sent, snd_una 0x%h reported at %0d",
+           c,
+           seq,
+           seq + 32'(payload),
+           una_at[c],
+           una_cycle[c]
+           ));
     check_departure(c, on_retx, e.grant.ack, e.grant.window);
     build_frame(c, e, want);
     if (want.size() != q.size()) begin
@@ -1143,6 +1355,8 @@ module tb_tso #(
     entry.frames    = 0;
     conns[c]        = entry;
     expected[c]     = {};
+    una_at.delete(c);
+    una_cycle.delete(c);
     foreach (mem.regions[i]) if (mem.regions[i].base == entry.ctx.ring_base) mem.regions.delete(i);
     mem.regions.push_back('{entry.ctx.ring_base, 64'd1 << ring_log2, fill});
     write_context(c);
@@ -1162,18 +1376,22 @@ module tb_tso #(
 
   // Expected segments of one grant. A segment fails when any beat that
   // holds one of its bytes is answered with an error.
+  // A grant whose first skip bytes were acknowledged before the unit took it
+  // is sent from the first byte after them, and one acknowledged whole sends
+  // nothing.
   function automatic void add_grant(int c, int length, bit produce = 1, gen_t gen_offset = '0,
-                                    int seq_offset = 0, int window = -1, int ip_id = -1);
+                                    int seq_offset = 0, int window = -1, int ip_id = -1,
+                                    int skip = 0);
     if (retx_conn.exists(c)) begin
-      add_grant_to(retx_todo, c, length, produce, gen_offset, seq_offset, window, ip_id);
+      add_grant_to(retx_todo, c, length, produce, gen_offset, seq_offset, window, ip_id, skip);
     end else begin
-      add_grant_to(grant_todo, c, length, produce, gen_offset, seq_offset, window, ip_id);
+      add_grant_to(grant_todo, c, length, produce, gen_offset, seq_offset, window, ip_id, skip);
     end
   endfunction
 
   function automatic void add_grant_to(ref tso_grant_t todo[$], input int c, int length,
                                        bit produce, gen_t gen_offset, int seq_offset, int window,
-                                       int ip_id);
+                                       int ip_id, int skip);
     tso_grant_t g;
     int         mss;
     int         done;
@@ -1190,7 +1408,7 @@ module tb_tso #(
     todo.push_back(g);
     if (!produce) return;
     mss   = int'(conns[c].ctx.mss);
-    done  = 0;
+    done  = skip;
     index = 0;
     while (done < length) begin
       expect_t e;
@@ -1271,6 +1489,8 @@ module tb_tso #(
     returns.delete();
     retx_todo.delete();
     ctx_written.delete();
+    ctx_written_at.delete();
+    read_watch.delete();
     foreach (expected[c]) expected[c].delete();
     foreach (sent_conn_seen[p]) sent_conn_seen[p].delete();
     foreach (sent_conn_want[p]) sent_conn_want[p].delete();
@@ -1600,6 +1820,106 @@ module tb_tso #(
     err_percent = 100;
   endtask
 
+  // snd_una reported before the grants reach the unit, and while they are
+  // in it on segment boundaries, so that the expected cut does not depend on
+  // when the report meets them
+  task automatic phase_acked();
+    seq_t una;
+    seq_t start;
+    $display("phase acked");
+    set_traffic(90, 90, 100, 100, 533, 100);
+    install(90, 0, 0, 1, 1460, 16, 0, 1000);
+    una = conns[90].next_seq + 32'd5000;
+    report_una(90, una);
+    add_grant(90, 3000, 1, '0, 0, -1, -1, 3000);
+    add_grant(90, 6000, 1, '0, 0, -1, -1, 2000);
+    add_grant(90, 4000);
+    wait_drained("acked before the grants");
+
+    install(91, 1, 1, 1, 2000, 20, 0);
+    install(92, 1, 0, 0, 8920, 20, 0);
+    start = conns[91].next_seq;
+    for (int i = 0; i < 6; i++) begin
+      add_grant(91, 20000);
+      add_grant(92, 35680);
+    end
+    repeat (800) @(posedge clk);
+    report_una(91, start + 32'd46000);
+    report_una(92, conns[92].next_seq - 32'd6 * 32'd35680 + 32'd2 * 32'd35680 + 32'd8920);
+    repeat (1500) @(posedge clk);
+    report_una(91, start + 32'd100000);
+    wait_drained("acked while in the unit");
+    if (frames_checked == 0) fail("acked phase sent nothing");
+  endtask
+
+  // Context writes of a new generation while reads of 64 KiB grants are in
+  // flight on both paths. No read of either ring may be taken after its
+  // write, and the done pulse waits for the reads taken before it.
+  task automatic phase_cancel_reads();
+    expect_t old[$];
+    longint start;
+    $display("phase cancel reads");
+    set_traffic(100, 100, 100, 100, 533, 200);
+    install(85, 0, 0, 1, 8920, 20, 0);
+    retx_conn[86] = 1;
+    install(86, 0, 0, 1, 1460, 20, 0);
+    for (int i = 0; i < 4; i++) begin
+      add_grant(85, 65536);
+      add_grant(86, 65536);
+    end
+    repeat (1500) @(posedge clk);
+    watch_reads = 1;
+    for (int c = 85; c < 87; c++) begin
+      old = expected[c];
+      foreach (old[i]) old[i].optional = 1;
+      install(c, 0, 0, 1, c == 85 ? 8920 : 1460, 20, 0, -1, int'(conns[c].ctx.gen + 4'd1));
+      expected[c] = old;
+    end
+    start = cycle;
+    while (ctx_written.size() != 0 && cycle - start < PhaseLimit) @(posedge clk);
+    watch_reads = 0;
+    add_grant(85, 20000);
+    add_grant(86, 5000);
+    wait_drained("cancel reads");
+  endtask
+
+  // New generations written at random moments while a connection sends on a
+  // 25G port of the four-port egress model, as RETRIEVE and a new INSTALL do
+  task automatic phase_retrieve();
+    expect_t old   [$];
+    longint  start;
+    int      mss;
+    $display("phase retrieve");
+    set_traffic(100, 100, 100, 100, 533, 200);
+    for (int p = 0; p < PortCount; p++) begin
+      port_fill[p] = 0.0;
+      port_drained[p] = 0.0;
+      port_stopped[p] = 0;
+    end
+    ports_on = 1;
+    install(96, 0, 0, 1, 1460, 20, 0);
+    conns[96].tpl.port = port_t'(1);
+    for (int round = 0; round < 8; round++) begin
+      mss = $urandom_range(536, 4000);
+      old.delete();
+      if (expected.exists(95)) old = expected[95];
+      foreach (old[i]) old[i].optional = 1;
+      watch_reads = round != 0;
+      install(95, 0, 0, 1, mss, 20, 0, -1, conns.exists(95) ? int'(conns[95].ctx.gen + 4'd1) : -1);
+      conns[95].tpl.port = port_t'(0);
+      expected[95] = old;
+      start = cycle;
+      while (ctx_written.size() != 0 && cycle - start < PhaseLimit) @(posedge clk);
+      watch_reads = 0;
+      for (int i = 0; i < 6; i++) add_grant(95, 9216);
+      add_grant(96, 9216);
+      repeat ($urandom_range(200, 3000)) @(posedge clk);
+    end
+    wait_drained("retrieve");
+    while (port_fill[0] + port_fill[1] > 0.0) @(posedge clk);
+    ports_on = 0;
+  endtask
+
   task automatic phase_reset();
     int taken_first;
     $display("phase reset");
@@ -1775,9 +2095,15 @@ module tb_tso #(
     phase_carry();
     phase_errors();
     phase_retransmit();
+    sent_ready_percent = 20;
     phase_random(150, 12);
+    sent_ready_percent = 70;
+    phase_acked();
+    phase_cancel_reads();
+    phase_retrieve();
     phase_reset();
     mem.outstanding_max = 0;
+    sent_ready_percent  = 100;
     measure("IPv4 MSS 1460 timestamps", 0, 0, 1, 1460, 16);
     measure("IPv6 two tags MSS 8920 timestamps", 1, 2, 1, 8920, 12);
   endtask
@@ -1795,6 +2121,7 @@ module tb_tso #(
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
+    if ($test$plusargs("quantum") || $test$plusargs("ports")) sent_ready_percent = 100;
     if ($test$plusargs("quantum")) phase_quantum();
     else if ($test$plusargs("ports")) phase_ports();
     else run_all();
@@ -1807,6 +2134,15 @@ module tb_tso #(
       fail($sformatf(
            "%0d ACK returns missing, %0d first beats met", returns_skipped, first_beats_together));
     if (returns_checked == 0) fail("no ACK return checked");
+    if (starts_checked + starts_reset != frames_started || start_want.size() != 0
+        || start_seen.size() != 0)
+      fail($sformatf(
+           "%0d segment records checked for %0d frames started, %0d frames and %0d records left",
+           starts_checked,
+           frames_started,
+           start_want.size(),
+           start_seen.size()
+           ));
     $display("%0d placement lookups, %0d ACK returns checked, %0d dropped", lookups,
              returns_checked, returns_skipped);
     if (sent_pulses != frames_started)
@@ -1822,9 +2158,9 @@ module tb_tso #(
              ));
     end
     $display(
-        "checked %0d frames, %0d payload bytes, %0d bursts, %0d error beats, %0d beats interleaved, %0d context writes done",
+        "checked %0d frames, %0d payload bytes, %0d bursts, %0d error beats, %0d beats interleaved, %0d context writes done, %0d segment records",
         frames_checked, payload_checked, mem.bursts, mem.error_responses, mem.interleaved,
-        ctx_done_pulses);
+        ctx_done_pulses, starts_checked);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

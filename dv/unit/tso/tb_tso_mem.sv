@@ -26,6 +26,7 @@ module tb_tso_mem #(
     int unsigned        beats;
     int unsigned        sent;
     longint unsigned    due;
+    longint unsigned    taken;  // cycle of the address handshake
   } burst_t;
 
   typedef struct {
@@ -104,6 +105,16 @@ module tb_tso_mem #(
     end
   endtask
 
+  // Bursts in [base, base + size) taken at or before cycle taken and not yet answered in full
+  function automatic int open_in(longint unsigned base, longint unsigned size,
+                                 longint unsigned taken);
+    int count;
+    count = 0;
+    foreach (open[i])
+    count += int'(open[i].addr >= base && open[i].addr < base + size && open[i].taken <= taken);
+    return count;
+  endfunction
+
   // Beats go out at most one a cycle, each from a random burst that is due.
   function automatic int pick_burst();
     int chosen;
@@ -139,6 +150,7 @@ module tb_tso_mem #(
         burst.beats = arlen_i + 1;
         burst.sent  = 0;
         burst.due   = cycle + latency + $urandom_range(extra_max);
+        burst.taken = cycle;
         foreach (open[i]) begin
           if (open[i].id == arid_i) begin
             $display("ERROR mem: ID %0d reused while open", arid_i);

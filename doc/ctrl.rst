@@ -118,9 +118,8 @@ frame they had decided to send when the write was taken. The write of a
 removed connection carries the next generation, so it cancels the grants
 that hold a slot in either path and makes the queued ones stale. Together
 with the wait this means that no byte of the old generation is sent after the
-completion. Reads already issued for a cancelled grant are not waited for
-(see the segmentation note, Limits), so the interface promise that every such
-read has returned before the completion is not kept yet. A removed
+completion. A cancelled grant issues no further reads, and ``send_done_i``
+also waits for every read taken before the write to return. A removed
 connection's context holds ring size 4 KiB and MSS 512, the smallest legal
 values, and a zero base.
 

@@ -86,12 +86,18 @@ source holds valid and data until then.
      - out
      - logic, ``conn_id_t``
      - one pulse per context write, in write order, once every frame decided
-       up to the write has left (see `Context writes`_)
+       up to the write has left and every read taken up to it has returned
+       (see `Context writes`_)
    * - ``resume_valid_i``, ``resume_conn_i``, ``resume_seq_i``
      - in
      - logic, ``conn_id_t``, ``seq_t``
      - transmit resume from the command path, one cycle, no ready; the
        sequence is the connection's ``snd_nxt`` after the resume
+   * - ``una_valid_i``, ``una_conn_i``, ``una_i``
+     - in
+     - logic, ``conn_ref_t``, ``seq_t``
+     - new ``snd_una`` of a connection, one cycle, no ready (see
+       `Acknowledged bytes`_)
    * - ``tpl_rd_valid_o``, ``tpl_rd_ready_i``, ``tpl_rd_conn_o``
      - out, in, out
      - logic, logic, ``conn_id_t``
@@ -149,6 +155,14 @@ source holds valid and data until then.
      - out, in, out
      - logic, logic, ``beat_t``
      - frames without FCS for the egress input ``EG_NEW``
+   * - ``seg_sent_valid_o``, ``seg_sent_o``
+     - out
+     - logic, ``tso_sent_t``
+     - record of the frame whose first beat is taken in this cycle, no ready
+   * - ``seg_sent_hold_i``
+     - in
+     - logic
+     - keep back a first beat that is not yet offered on ``out_*``
    * - ``err_valid_o``, ``err_ready_i``, ``err_o``
      - out, in, out
      - logic, logic, ``tso_error_t``
@@ -274,6 +288,58 @@ response in the cycle it arrives, as ``flt_axi`` requires. Up to 32 reads are
 in flight, the limit of ``flt_axi``. The walker issues at most one read every
 five cycles, because it sizes each burst over three cycles with one add or
 compare each, and a full burst carries 16 cycles of data.
+
+Acknowledged bytes
+------------------
+
+``flt_conn`` reports every new cumulative ACK on its request stream to
+``flt_rtx`` before a receive completion can carry it, and the top level passes
+the requests with ``ack_valid`` to ``una_*``. The unit keeps the last
+``snd_una`` of each connection with its generation in an ``flt_ram_1r1w`` of
+``CFG.conn_count`` words, beside a known bit per connection that a context
+write clears. Intake reads the RAM with the context and forwards a report
+that meets the grant, and from then on the grant slot follows every report
+of its connection. We use the value as follows:
+
+* A grant that ``snd_una`` has entered when intake checks it starts at
+  ``snd_una`` with its length cut to match. Its segments are cut from there,
+  so IP IDs count from the first segment sent.
+* A grant that ``snd_una`` has passed whole keeps its range, and none of it
+  is read.
+* Before a burst is issued, the walker compares ``snd_una`` with the end of
+  the last segment cut. When ``snd_una`` is at or past it, every segment the
+  burst touches is acknowledged, so the burst is not read. A request not yet
+  taken is withdrawn in that case. ``flt_axi`` keeps no state for a request
+  before it takes it, so this is safe.
+* Emission drops a segment that ``snd_una`` has passed whole when it is
+  decided, which is two cycles after the report at the earliest.
+
+The beats of a burst that is not read go to the landing as zeros, in cycles
+without read data, so its segments complete and are dropped in slot order. A
+report reaches the walker's check three cycles after it arrives.
+
+Segments sent
+-------------
+
+Every frame started gives one ``tso_sent_t`` record in the cycle its first
+beat is taken. Records are queued at the decision, and frames start in
+decision order. The unit sends only data segments, so every frame has a
+record and ``seq_end`` counts no SYN or FIN.
+
+.. list-table:: ``tso_sent_t``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - ``conn``
+     - connection and generation of the segment
+   * - ``seq``
+     - sequence number of its first byte
+   * - ``seq_end``
+     - sequence number after its last byte
+   * - ``retransmit``
+     - set by ``flt_tso_pair`` for the retransmission path
 
 Transmit buffer and segment slots
 ---------------------------------
@@ -526,10 +592,14 @@ streaming and one prepared at most) can still leave after it.
 those frames have left. The unit counts decided frames and frames whose last
 beat the egress has taken, and the write waits in a four-entry queue with the
 decided count of its cycle. Frames leave in decision order, so the write is
-done when the count of frames that left reaches its mark. A command that
-writes the context completes only after this pulse. Reads already issued for
-a cancelled grant still complete, and their data is dropped, so the old send
-ring must stay mapped until then (see `Limits`_).
+done when the count of frames that left reaches its mark. A cancelled grant
+issues no further reads, and the walker finishes it with bursts that are not
+read (see `Acknowledged bytes`_). The write therefore also keeps the count of
+beats requested up to its cycle, and waits until as many beats have
+landed. The walker sees a cancel in the cycle after the write, and a read
+taken in the cycle of the write is counted. A command that writes the context
+completes only after this pulse, so no read of the old send ring is in flight
+or issued after its completion.
 
 Where requests meet
 -------------------
@@ -556,6 +626,14 @@ Where requests meet
      - The frame completes, and ``ctx_done_o`` follows its last beat.
    * - two failed segments of one connection
      - One report, for the first. The second is dropped with its grant.
+   * - context write and a read request of a grant it cancels
+     - A request taken in the cycle of the write is counted by the drain. A
+       request still waiting is withdrawn in the next cycle.
+   * - ``snd_una`` report and a grant of the same connection in intake
+     - The report is forwarded to the grant.
+   * - ``snd_una`` report and a waiting read request of the connection
+     - The request is withdrawn when the report passes every segment cut,
+       unless ``flt_axi`` takes it first.
    * - template read
      - The response must come exactly two cycles after the read is taken.
        This is asserted.
@@ -585,7 +663,12 @@ The two instances share the following:
   instance whose read was taken two cycles before.
 * Error records share the error port, the retransmission path first. A
   record on the port is held until it is taken.
-* Resumes go to both.
+* Resumes and ``snd_una`` reports go to both.
+* Segment records of both paths go into one queue of eight places on
+  ``seg_sent_*``, in first-beat order, new data first when both start in one
+  cycle. While four or more records wait, both paths keep back first beats
+  not yet offered. A first beat already offered stays offered, and the four
+  free places take it.
 
 Each instance has its own read client port of ``flt_axi`` and its own event
 pulses. ``flt_tso_pair`` has the ports of ``flt_tso`` without
@@ -619,6 +702,11 @@ pulses. ``flt_tso_pair`` has the ports of ``flt_tso`` without
      - out
      - ``conn_id_t``
      - connection of the frame, valid with ``retx_sent_o``
+   * - ``seg_sent_valid_o``, ``seg_sent_ready_i``, ``seg_sent_o``
+     - out, in, out
+     - ``tso_sent_t``
+     - records of both paths, to ``flt_conn``, replacing the ports
+       ``seg_sent_*`` of each instance
 
 The parameter ``RETX_BUF_BEATS`` (default 512) sizes the retransmission
 buffer. The retransmission instance has a 512-beat buffer (16 KiB, one read
@@ -630,11 +718,12 @@ Reset
 -----
 
 Reset clears the grant queue, intake, the walker, the slots, the paused and
-resumed bitmaps, the cancel bits, the write-done queue, the accumulators'
+resumed bitmaps, the known bits of ``snd_una``, the cancel bits, the record
+queues, the write-done queue, the accumulators'
 control and the output queue, so grants, reads in flight and frames in flight
 are lost, and a partly sent frame ends without its last beat. The egress,
 ``flt_axi`` and the memory must be reset with the unit. The context RAM,
-resume sequences, header table and buffer are not reset, so every connection must be installed again. ``grant_ready_o``,
+resume sequences, ``snd_una`` RAM, header table and buffer are not reset, so every connection must be installed again. ``grant_ready_o``,
 ``ctx_wr_ready_o`` and every valid output are low during reset and in the
 first cycle after it.
 
@@ -971,10 +1060,12 @@ Limits
   connection whose reads return late holds up the segments granted after it.
 * The paused and resumed bitmaps are ``CFG.conn_count`` flops each, in each
   of the two instances, and the context RAM is held twice.
-* A cancelled grant keeps its place in the walker, which still issues its
-  reads to the old send ring and drops the data. ``ctx_done_o`` does not wait
-  for those reads, so the host must keep the old ring mapped for one read
-  latency after an abort or retrieve completes.
+* A segment cut before a report that still has bytes at or above the new
+  ``snd_una`` is read and sent whole, with its bytes below ``snd_una``. A
+  burst that also holds such bytes is read, and so is the beat that holds
+  ``snd_una``. The peer drops those bytes as already received.
+* The known bits of ``snd_una`` are ``CFG.conn_count`` flops in each
+  instance, and the ``snd_una`` RAM is held twice.
 
 Yosys elaborates ``flt_tso_pair`` (``read_slang``, ``proc``, ``flatten``,
 ``check -assert``) without latches, combinational loops, undriven or multiply

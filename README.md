@@ -125,7 +125,9 @@ write responses, reported in receive completions and acknowledged on the wire.
   flight and reads in bursts of 16 beats cut only at 4 KiB pages. In the four-port build each egress port has
   its own new-data list, picked only while the port has credit, with grants of at most 9,216 bytes. Persist probes back off
   exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments have
-  left. Grants are whole segments unless they reach the send tail (sender silly-window avoidance). A
+  left and its send-ring reads have returned, and a cancelled grant issues no further reads. Segmentation
+  trims or skips granted bytes that a reported `snd_una` has passed, drops a segment acknowledged whole,
+  and reports every segment it starts (`tso_sent_t`). Grants are whole segments unless they reach the send tail (sender silly-window avoidance). A
   send-ring read error pauses its connection and writes a TX_ERROR receive completion. Per-connection
   counters 3 to 5 count segments sent, retransmissions and duplicate ACKs.
 - IPv4 reassembly (`flt_frag`) wired into `flt_toe`: a fragment that passes its checks is held in one of 64
@@ -281,8 +283,8 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   sends all its bursts back to back.
 - Transmit: a command that writes the send context waits for the old generation's decided segments to
   leave, so a MAC that holds tready low also holds the command queue (an assertion bounds the wait while
-  the MAC is ready). Reads already issued for a cancelled grant still reach the old send ring after the
-  command completes.
+  the MAC is ready). A segment that segmentation had started to read when `snd_una` passed into it is
+  still read and sent whole, so its bytes below the reported `snd_una` can be read after the report.
   When both segmentation paths return an ACK in one cycle, the new-data return is dropped, which costs one
   pure ACK. IP IDs already taken by grants that a read error cancels are skipped. The scheduler's port RAM
   is not reset, so install must write a connection's template before its first wake. The 9,216-byte grant

@@ -76,7 +76,7 @@ source holds valid and data until then.
    * - ``ctx_wr_valid_i``, ``ctx_wr_ready_o``
      - in, out
      - logic
-     - send context write; ready is low in reset and while four writes wait
+     - send context write; ready is low in reset and while three writes wait
        for their done pulse
    * - ``ctx_wr_conn_i``, ``ctx_wr_data_i``
      - in
@@ -280,9 +280,9 @@ ring is at least 4 KiB and aligned to its size, so no burst crosses a 4 KiB
 page or the ring end, and every address is a multiple of 32. Bytes of the
 first and last beat that lie outside the grant are read and ignored.
 
-The read tag carries the buffer beat of the burst's first beat (bits 9:0) and
-the segment slot that holds the burst's last byte (bits 13:10). Bits 15:14 are
-zero. A read is issued only when the transmit buffer has room for all of its
+The read tag carries the buffer beat of the burst's first beat (bits 9:0), the
+segment slot that holds the burst's last byte (bits 13:10) and the number of
+the next context write (bits 15:14, see `Context writes`_). A read is issued only when the transmit buffer has room for all of its
 beats and every segment it touches has a slot, so the unit can take every
 response in the cycle it arrives, as ``flt_axi`` requires. Up to 32 reads are
 in flight, the limit of ``flt_axi``. The walker issues at most one read every
@@ -519,7 +519,10 @@ Emission
 
 A segment is decided when its slot is the next in order, all of its beats
 have landed, its payload sum is folded and its grant's header is in the
-table. One segment is prepared at a time, which takes seven cycles (eight when the
+table. Each slot is decided once until it is written again. When a frame
+waits for its port and the segments cut behind it are cancelled and dropped,
+the next slot in order is that frame's own, so without this rule it would be
+decided twice. One segment is prepared at a time, which takes seven cycles (eight when the
 path waits for its turn at the lookup port), while the previous frame streams
 for at least 18 cycles.
 
@@ -594,10 +597,13 @@ beat the egress has taken, and the write waits in a four-entry queue with the
 decided count of its cycle. Frames leave in decision order, so the write is
 done when the count of frames that left reaches its mark. A cancelled grant
 issues no further reads, and the walker finishes it with bursts that are not
-read (see `Acknowledged bytes`_). The write therefore also keeps the count of
-beats requested up to its cycle, and waits until as many beats have
-landed. The walker sees a cancel in the cycle after the write, and a read
-taken in the cycle of the write is counted. A command that writes the context
+read (see `Acknowledged bytes`_). The write therefore also waits for every
+read taken up to its cycle. Reads return in any order, so each read carries
+the number of the write it precedes, modulo four, in bits 15:14 of its tag,
+and the unit counts the reads in flight for each number. The write queue
+takes three writes at most, so the numbers in use never wrap. The walker sees
+a cancel in the cycle after the write, and a read taken in the cycle of the
+write carries that write's number. A command that writes the context
 completes only after this pulse, so no read of the old send ring is in flight
 or issued after its completion.
 

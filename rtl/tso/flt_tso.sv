@@ -97,8 +97,13 @@ module flt_tso #(
   localparam int unsigned GrantCountBits = GrantSlotBits + 1;
   localparam int unsigned HdrPipe = 4;
   localparam int unsigned FrameCountBits = 16;  // far more than decided and not yet left
+  // Reads carry the number of the write they precede, modulo four, in the
+  // spare bits of their tag. Three waiting writes and the reads after them
+  // use four numbers at most.
   localparam int unsigned DrainDepth = 4;
-  localparam int unsigned ReadCountBits = 16;  // beats, far more than the buffer holds
+  localparam int unsigned DrainWrites = 3;
+  localparam int unsigned EpochBits = AxiTagBits - SegSlotBits - BufBeatBits;
+  localparam int unsigned BurstCountBits = 6;  // up to 32 reads in flight
   localparam int unsigned StartDepth = 8;  // frames decided and not yet started
 
   typedef logic [SegSlotBits-1:0] slot_t;
@@ -141,8 +146,9 @@ module flt_tso #(
   seq_t                          resume_data;
   logic                          release_pause;
   logic                          drain_ready;
+  logic     [               2:0] drain_count;
 
-  assign ctx_wr_ready_o = drain_ready;
+  assign ctx_wr_ready_o = drain_ready && drain_count < 3'(DrainWrites);
   assign ctx_write      = ctx_wr_valid_i && ctx_wr_ready_o;
 
   flt_ram_1r1w #(
@@ -586,6 +592,7 @@ module flt_tso #(
   end
 
   // ISSUE
+  rd_req_t        issue_req;
   logic           void_valid;
   tso_tag_t       void_tag;
   logic     [3:0] void_beat;
@@ -611,7 +618,7 @@ module flt_tso #(
       .retire_beats_i(retire_beats),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
-      .rd_req_o      (rd_req_o),
+      .rd_req_o      (issue_req),
       .void_valid_o  (void_valid),
       .void_ready_i  (!rd_rsp_valid_i),
       .void_tag_o    (void_tag),
@@ -648,11 +655,26 @@ module flt_tso #(
       .status_o      (land_status)
   );
 
-  // A segment is ready to go once its grant's header is in the table as well.
+  // A segment is ready to go once its grant's header is in the table as well,
+  // and only once. When every slot in use has been decided, the emitter comes
+  // round to the oldest one, which can still hold a frame waiting for its
+  // port after cancelled segments behind it were dropped.
+  logic [SegSlots-1:0] decided_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_slot_q <= '0;
+    end else begin
+      if (seg_write) decided_slot_q[seg_write_slot] <= 1'b0;
+      if (drop || hdr_rd_en) decided_slot_q[drop_slot] <= 1'b1;
+    end
+  end
+
   always_comb begin
     for (int unsigned s = 0; s < SegSlots; s++) begin
       emit_status[s] = land_status[s];
-      emit_status[s].ready = land_status[s].ready && hdr_ready_q[seg_q[s].grant];
+      emit_status[s].ready = land_status[s].ready && hdr_ready_q[seg_q[s].grant]
+                             && !decided_slot_q[s];
     end
   end
 
@@ -778,20 +800,49 @@ module flt_tso #(
   // CONTEXT WRITE DRAIN
   // Frames leave in decision order, so a write is done once as many frames
   // have left as had been decided up to its cycle. Segments decided later
-  // see the cancel and are dropped. The write also waits for the beats of
-  // every read taken up to its cycle, because later reads of its grants are
-  // not issued.
+  // see the cancel and are dropped. The write also waits for every read
+  // taken up to its cycle, because later reads of its grants are not issued.
+  // Reads return in any order, so they are counted by the write they precede.
   typedef struct packed {
     conn_id_t                  conn;
     logic [FrameCountBits-1:0] mark;
-    logic [ReadCountBits-1:0]  reads;
+    logic [EpochBits-1:0]      epoch;
   } drain_t;
 
-  logic   [ ReadCountBits-1:0] reads_issued_q;
-  logic   [ ReadCountBits-1:0] reads_landed_q;
-  logic   [ ReadCountBits-1:0] reads_issued_d;
-  logic   [ ReadCountBits-1:0] reads_behind;
-  logic   [FrameCountBits-1:0] frames_behind;
+  logic     [     EpochBits-1:0]                     epoch_q;
+  logic     [(1<<EpochBits)-1:0][BurstCountBits-1:0] bursts_q;
+  logic                                              read_taken;
+  logic                                              read_done;
+  tso_tag_t                                          request_tag;
+  // Only the number of the response tag is used here
+  // verilator lint_off UNUSEDSIGNAL
+  tso_tag_t                                          response_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     [FrameCountBits-1:0]                     frames_behind;
+
+  always_comb begin
+    request_tag       = tso_tag_t'(issue_req.tag);
+    request_tag.spare = epoch_q;
+    rd_req_o          = issue_req;
+    rd_req_o.tag      = request_tag;
+  end
+
+  assign response_tag = tso_tag_t'(rd_rsp_i.tag);
+  assign read_taken   = rd_req_valid_o && rd_req_ready_i;
+  assign read_done    = rd_rsp_valid_i && rd_rsp_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q  <= '0;
+      bursts_q <= '0;
+    end else begin
+      if (ctx_write) epoch_q <= epoch_q + 1'b1;
+      for (int unsigned e = 0; e < (1 << EpochBits); e++) begin
+        bursts_q[e] <= bursts_q[e] + BurstCountBits'(read_taken && epoch_q == EpochBits'(e))
+                       - BurstCountBits'(read_done && response_tag.spare == EpochBits'(e));
+      end
+    end
+  end
 
   logic   [FrameCountBits-1:0] decided_q;
   logic   [FrameCountBits-1:0] left_q;
@@ -802,27 +853,14 @@ module flt_tso #(
   drain_t                      drain_head;
 
   assign frame_left = out_valid_o && out_ready_i && out_beat_o.last;
-  assign reads_issued_d = reads_issued_q
-                          + (rd_req_valid_o && rd_req_ready_i ? ReadCountBits'(rd_req_o.len) + 1'b1 : '0);
-  assign reads_behind = reads_landed_q - drain_head.reads;
   assign frames_behind = left_q - drain_head.mark;
   assign drain_in = '{
           conn: ctx_wr_conn_i,
           mark: decided_q + FrameCountBits'(hdr_rd_en),
-          reads: reads_issued_d
+          epoch: epoch_q
       };
   assign drain_pop = drain_valid && !frames_behind[FrameCountBits-1]
-                     && !reads_behind[ReadCountBits-1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reads_issued_q <= '0;
-      reads_landed_q <= '0;
-    end else begin
-      reads_issued_q <= reads_issued_d;
-      reads_landed_q <= reads_landed_q + ReadCountBits'(rd_rsp_valid_i);
-    end
-  end
+                     && bursts_q[drain_head.epoch] == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -852,7 +890,7 @@ module flt_tso #(
       .out_valid_o(drain_valid),
       .out_ready_i(drain_pop),
       .out_data_o (drain_head),
-      .count_o    ()
+      .count_o    (drain_count)
   );
 
 `ifndef SYNTHESIS
@@ -897,14 +935,10 @@ module flt_tso #(
     (grant_valid_i |-> 32'(grant_i.conn.id) < CFG.conn_count)
     and (ctx_wr_valid_i |-> 32'(ctx_wr_conn_i) < CFG.conn_count));
 
-  reads_open_bound :
+  burst_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reads_issued_q - reads_landed_q <= ReadCountBits'(BUF_BEATS));
-
-  drain_reads_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    drain_valid |-> reads_behind < ReadCountBits'(4 * BUF_BEATS)
-                    || reads_behind[ReadCountBits-1]);
+    !(read_done && bursts_q[response_tag.spare] == '0)
+    && !(read_taken && bursts_q[epoch_q] == '1));
 
   start_record_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

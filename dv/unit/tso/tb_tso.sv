@@ -1075,7 +1075,12 @@ module tb_tso #(
   logic out_ready_draw = 1'b0;
   logic port_ready;
 
-  always @* port_ready = port_in_frame || port_fill[out_beat.port] <= PortStartLimit;
+  // With port_stall the port also stops inside a frame, as an egress port
+  // FIFO that has filled does.
+  bit   port_stall = 0;
+
+  always @*
+    port_ready = (port_in_frame && !port_stall) || port_fill[out_beat.port] <= PortStartLimit;
 
   assign out_ready = ports_on ? port_ready : out_ready_draw;
 
@@ -1896,7 +1901,8 @@ module tb_tso #(
       port_drained[p] = 0.0;
       port_stopped[p] = 0;
     end
-    ports_on = 1;
+    ports_on   = 1;
+    port_stall = 1;
     install(96, 0, 0, 1, 1460, 20, 0);
     conns[96].tpl.port = port_t'(1);
     for (int round = 0; round < 8; round++) begin
@@ -1908,16 +1914,32 @@ module tb_tso #(
       install(95, 0, 0, 1, mss, 20, 0, -1, conns.exists(95) ? int'(conns[95].ctx.gen + 4'd1) : -1);
       conns[95].tpl.port = port_t'(0);
       expected[95] = old;
+      // The segments cancelled behind a frame held in its port are dropped
+      // while that frame waits
+      if (port_stopped[0]) begin
+        repeat (2500) @(posedge clk);
+        port_stopped[0] = 0;
+      end
       start = cycle;
       while (ctx_written.size() != 0 && cycle - start < PhaseLimit) @(posedge clk);
       watch_reads = 0;
       for (int i = 0; i < 6; i++) add_grant(95, 9216);
       add_grant(96, 9216);
       repeat ($urandom_range(200, 3000)) @(posedge clk);
+      // Reads answered far apart leave the frame held in its port without a
+      // prepared frame behind it when the next write comes
+      if (round % 2 == 1 && round != 7) begin
+        mem.extra_max   = 3000;
+        port_stopped[0] = 1;
+        repeat (1500) @(posedge clk);
+      end else begin
+        mem.extra_max = 200;
+      end
     end
     wait_drained("retrieve");
     while (port_fill[0] + port_fill[1] > 0.0) @(posedge clk);
-    ports_on = 0;
+    ports_on   = 0;
+    port_stall = 0;
   endtask
 
   task automatic phase_reset();

@@ -773,9 +773,17 @@ by full summing (``flt_ref_pkg``). Every expected segment must arrive, on the
 output of its path, and ``sent_o`` and ``retx_sent_o`` must pulse once per
 frame started, with the frame's connection on ``sent_conn_o`` or
 ``retx_sent_conn_o``. Every context write must get exactly one ``ctx_done_o``, in
-write order, and no frame of the old generation may leave after it. Each
-phase checks that every context write has had its ``ctx_done_o`` pulse once
-the phase has drained.
+write order, and no frame of the old generation may leave after it. At that
+pulse no read of the connection's ring taken before the write may be open in
+the memory model. Each phase checks that every context write has had its
+``ctx_done_o`` pulse once the phase has drained.
+
+Every frame started on either output must be followed by its record on
+``seg_sent_*`` (connection, generation, sequence range and path), in
+first-beat order, with ready at 70 percent (20 in the random phase). After a
+``snd_una`` report, no burst whose every byte lies below it may be taken
+eight cycles or more after the report, and no segment that it passes whole
+may start more than 600 cycles after it.
 
 .. list-table::
    :header-rows: 1
@@ -829,6 +837,23 @@ the phase has drained.
        latency 533 to 833 cycles, AR ready 80 percent, R valid 90 percent,
        template ready 70 percent
      - all of the above
+   * - acked
+     - a report 5,000 bytes ahead before three grants (passed whole, entered
+       and clear); then reports on segment boundaries while 12 grants of two
+       connections are in the unit
+     - no frame of the first grant, the second sent from the report, the
+       read and frame rules above
+   * - cancel reads
+     - a new generation on each path while 64 KiB grants of MSS 8,920 and
+       1,460 are reading
+     - no read of either ring after its write until the done pulse, no read
+       open at the pulse
+   * - retrieve
+     - eight new generations at random times on a connection (MSS 536 to
+       4,000) of a 25 Gb/s port of the four-port stand-in that also stops
+       inside frames, with a second connection on another port; in alternate
+       rounds the port is stopped and reads come up to 3,000 cycles late
+     - as above, and the assertions of the unit
    * - reset
      - reset for 5 cycles in mid-traffic, then a context write and a grant
        offered in the first cycle after reset
@@ -870,8 +895,8 @@ All six runs pass.
      - phases and result
    * - seed1, seed2
      - full
-     - every phase above; about 2,400 frames, 4.4 MB of payload, 9,000
-       bursts, 2,300 ACK returns
+     - every phase above; about 2,500 frames, 4.7 MB of payload, 10,000
+       bursts, 2,400 ACK returns
    * - seed3
      - 1/16
      - every phase above
@@ -900,20 +925,20 @@ All six runs pass.
      - reads in flight
    * - IPv4, timestamps, MSS 1,460, 16 grants of 64 KiB
      - 720
-     - 118.7 Gb/s
-     - 126.0 Gb/s
+     - 118.8 Gb/s
+     - 126.1 Gb/s
      - 32
    * - IPv6, two tags, timestamps, MSS 8,920, 12 grants of 64 KiB
      - 96
-     - 115.5 Gb/s
-     - 117.2 Gb/s
+     - 117.0 Gb/s
+     - 118.7 Gb/s
      - 32
 
 Rates are counted from the first beat of the first frame to the last beat of
 the last. The wire figure adds the FCS, preamble and minimum gap (24 bytes)
-to each frame. Seeds 2 and 3 are within 1 Gb/s of these. In the retransmit
-phase the retransmission's first beat left 702 cycles after its grant was
-taken (seed 1), with 679 frames of new data queued ahead of it. The limit is the
+to each frame. Seeds 2 and 3 are within 1.5 Gb/s of these. In the retransmit
+phase the retransmission's first beat left 662 cycles after its grant was
+taken (seed 1), with 678 frames of new data queued ahead of it. The limit is the
 read window: 32 reads of 512 bytes per read latency, about 29 bytes per
 cycle.
 

@@ -176,9 +176,9 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | abort walks of 72 buffers inside the buffer manager beside the audit and a burst of island joins | at most 2 cycles over 2n (43 before the walker's priority) | two cycles per buffer | `make test-bufmgr` (`walk_loaded`) |
 | steal bursts, 200 bursts of 5 to 16 provisional in-order segments | every reserve back at 16 after each burst, 2,113 and 2,129 steals | reserve refilled after every steal | `make test-bufmgr_clients` (`steal_burst_1`, `steal_burst_2`) |
 | FIFO order, loss, duplication, occupancy and progress | proved for the flop FIFO of depth 4; the RAM FIFO of depth 128 checked to 20 cycles | none stated | `make formal` |
-| TSO transmit, 533-cycle read latency (unit level) | 126.0 Gb/s on the wire at MSS 1,460, 117.2 at MSS 8,920 | 100 Gb/s | `make test-tso` |
-| TSO transmit by scheduler quantum, 4,096 connections (unit level) | 111.3 Gb/s at a quantum of 1,460 bytes, 109.1 at 2,048, 113.9 at 2,920 | none stated | `make test-tso` (`quantum_1`) |
-| TSO transmit at the top level, 4,096 connections, quantum 2,048, 533-cycle reads, 100G | 127.0 Gb/s on the wire over the middle half of the run | 100 Gb/s | `make test-toe` (`b100_tx_rate4096`) |
+| TSO transmit, 533-cycle read latency (unit level) | 126.1 Gb/s on the wire at MSS 1,460, 118.7 at MSS 8,920 | 100 Gb/s | `make test-tso` |
+| TSO transmit by scheduler quantum, 4,096 connections (unit level) | 111.6 Gb/s at a quantum of 1,460 bytes, 108.9 at 2,048, 113.4 at 2,920 | none stated | `make test-tso` (`quantum_1`) |
+| TSO transmit at the top level, 4,096 connections, quantum 2,048, 533-cycle reads, 100G | 127.1 Gb/s on the wire over the middle half of the run | 100 Gb/s | `make test-toe` (`b100_tx_rate4096`) |
 | TSO transmit at the top level, one connection per port, 533-cycle reads, 4 x 25G | 121.4 Gb/s on the wire, 30.5 to 31.3 Gb/s per port (egress ports are not paced to 25 Gb/s) | 100 Gb/s, 25 Gb/s a port | `make test-toe` (`b4x25_tx_rate1`) |
 | ACK order with data both ways on 4 connections | no ACK number back, 577 ACKs checked (100G) and 685 (4 x 25G) | never back | `make test-toe` (`b100_slow_ack_data`, `b4x25_slow_ack_data`) |
 | receive of 64-byte frames at 100 Gb/s on one connection, 100G | 20,000 frames, no drop | no drop | `make test-toe` (`b100_rx_small1`) |

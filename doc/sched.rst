@@ -250,13 +250,13 @@ rate, so any quantum of at least one MSS does.
      - on the wire
    * - 1,460
      - 4,096
-     - 111.3 Gb/s
+     - 111.6 Gb/s
    * - 2,048
      - 8,192
-     - 109.1 Gb/s
+     - 108.9 Gb/s
    * - 2,920
      - 8,192
-     - 113.9 Gb/s
+     - 113.4 Gb/s
 
 The run gives every connection one grant of exactly the quantum, so each
 2,048-byte grant there is a full segment and a 588-byte one. The connection

@@ -76,7 +76,7 @@ source holds valid and data until then.
    * - ``ctx_wr_valid_i``, ``ctx_wr_ready_o``
      - in, out
      - logic
-     - send context write; ready is low in reset and while four writes wait
+     - send context write; ready is low in reset and while three writes wait
        for their done pulse
    * - ``ctx_wr_conn_i``, ``ctx_wr_data_i``
      - in
@@ -86,12 +86,18 @@ source holds valid and data until then.
      - out
      - logic, ``conn_id_t``
      - one pulse per context write, in write order, once every frame decided
-       up to the write has left its MAC port (see `Context writes`_)
+       up to the write has left its MAC port and every read taken up to it
+       has returned (see `Context writes`_)
    * - ``resume_valid_i``, ``resume_conn_i``, ``resume_seq_i``
      - in
      - logic, ``conn_id_t``, ``seq_t``
      - transmit resume from the command path, one cycle, no ready; the
        sequence is the connection's ``snd_nxt`` after the resume
+   * - ``una_valid_i``, ``una_conn_i``, ``una_i``
+     - in
+     - logic, ``conn_ref_t``, ``seq_t``
+     - new ``snd_una`` of a connection, one cycle, no ready (see
+       `Acknowledged bytes`_)
    * - ``tpl_rd_valid_o``, ``tpl_rd_ready_i``, ``tpl_rd_conn_o``
      - out, in, out
      - logic, logic, ``conn_id_t``
@@ -166,6 +172,14 @@ source holds valid and data until then.
      - [N-1:0]
      - bit p pulses when the MAC port p has taken the last word of one of
        this path's frames (the egress note, section Frames that have left)
+   * - ``seg_sent_valid_o``, ``seg_sent_o``
+     - out
+     - logic, ``tso_sent_t``
+     - record of the frame whose first beat is taken in this cycle, no ready
+   * - ``seg_sent_hold_i``
+     - in
+     - logic
+     - keep back a first beat that is not yet offered on ``out_*``
    * - ``err_valid_o``, ``err_ready_i``, ``err_o``
      - out, in, out
      - logic, logic, ``tso_error_t``
@@ -283,14 +297,66 @@ ring is at least 4 KiB and aligned to its size, so no burst crosses a 4 KiB
 page or the ring end, and every address is a multiple of 32. Bytes of the
 first and last beat that lie outside the grant are read and ignored.
 
-The read tag carries the buffer beat of the burst's first beat (bits 9:0) and
-the segment slot that holds the burst's last byte (bits 13:10). Bits 15:14 are
-zero. A read is issued only when the transmit buffer has room for all of its
+The read tag carries the buffer beat of the burst's first beat (bits 9:0), the
+segment slot that holds the burst's last byte (bits 13:10) and the number of
+the next context write (bits 15:14, see `Context writes`_). A read is issued only when the transmit buffer has room for all of its
 beats and every segment it touches has a slot, so the unit can take every
 response in the cycle it arrives, as ``flt_axi`` requires. Up to 32 reads are
 in flight, the limit of ``flt_axi``. The walker issues at most one read every
 five cycles, because it sizes each burst over three cycles with one add or
 compare each, and a full burst carries 16 cycles of data.
+
+Acknowledged bytes
+------------------
+
+``flt_conn`` reports every new cumulative ACK on its request stream to
+``flt_rtx`` before a receive completion can carry it, and the top level passes
+the requests with ``ack_valid`` to ``una_*``. The unit keeps the last
+``snd_una`` of each connection with its generation in an ``flt_ram_1r1w`` of
+``CFG.conn_count`` words, beside a known bit per connection that a context
+write clears. Intake reads the RAM with the context and forwards a report
+that meets the grant, and from then on the grant slot follows every report
+of its connection. We use the value as follows:
+
+* A grant that ``snd_una`` has entered when intake checks it starts at
+  ``snd_una`` with its length cut to match. Its segments are cut from there,
+  so IP IDs count from the first segment sent.
+* A grant that ``snd_una`` has passed whole keeps its range, and none of it
+  is read.
+* Before a burst is issued, the walker compares ``snd_una`` with the end of
+  the last segment cut. When ``snd_una`` is at or past it, every segment the
+  burst touches is acknowledged, so the burst is not read. A request not yet
+  taken is withdrawn in that case. ``flt_axi`` keeps no state for a request
+  before it takes it, so this is safe.
+* Emission drops a segment that ``snd_una`` has passed whole when it is
+  decided, which is two cycles after the report at the earliest.
+
+The beats of a burst that is not read go to the landing as zeros, in cycles
+without read data, so its segments complete and are dropped in slot order. A
+report reaches the walker's check three cycles after it arrives.
+
+Segments sent
+-------------
+
+Every frame started gives one ``tso_sent_t`` record in the cycle its first
+beat is taken. Records are queued at the decision, and frames start in
+decision order. The unit sends only data segments, so every frame has a
+record and ``seq_end`` counts no SYN or FIN.
+
+.. list-table:: ``tso_sent_t``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - ``conn``
+     - connection and generation of the segment
+   * - ``seq``
+     - sequence number of its first byte
+   * - ``seq_end``
+     - sequence number after its last byte
+   * - ``retransmit``
+     - set by ``flt_tso_pair`` for the retransmission path
 
 Transmit buffer and segment slots
 ---------------------------------
@@ -497,7 +563,10 @@ Emission
 
 A segment is decided when its slot is the next in order, all of its beats
 have landed, its payload sum is folded and its grant's header is in the
-table. One segment is prepared at a time, which takes seven cycles (eight when the
+table. Each slot is decided once until it is written again. When a frame
+waits for its port and the segments cut behind it are cancelled and dropped,
+the next slot in order is that frame's own, so without this rule it would be
+decided twice. One segment is prepared at a time, which takes seven cycles (eight when the
 path waits for its turn at the lookup port), while the previous frame streams
 for at least 18 cycles.
 
@@ -567,19 +636,33 @@ reason. Only the segments already decided when the write is taken (one
 streaming and one prepared at most) can still leave after it.
 
 ``ctx_done_o`` pulses once for every context write, in write order, when
-those frames have left their MAC ports. The unit counts, for each MAC port,
-the frames decided for it and the frames of this path that the port has sent
-(``port_left_i``), and the write waits in a four-entry queue with the decided
-counts of its cycle. The port of a decided frame comes from a table of the
-grants' ports, filled with the header. The frames of one port leave it in
-decision order, so the write is done when every port's count of frames that
-left has reached its mark. The ports drain at their own rates, which is why
-one count across the ports would not do. The counts are 10 bits and compared
-as reached rather than equal, because a port FIFO can hold a few hundred
-frames. A command that
-writes the context completes only after this pulse. Reads already issued for
-a cancelled grant still complete, and their data is dropped, so the old send
-ring must stay mapped until then (see `Limits`_).
+those frames have left their MAC ports and the reads taken before it have
+returned. The unit counts, for each MAC port, the frames decided for it and
+the frames of this path that the port has sent (``port_left_i``), and the
+write waits in a four-entry queue with the decided counts of its cycle. The
+port of a decided frame comes from a table of the grants' ports, filled with
+the header. The frames of one port leave it in decision order, so the write's
+frames have gone when every port's count of frames that left has reached its
+mark. The ports drain at their own rates, which is why one count across the
+ports would not do.
+
+A cancelled grant issues no further reads, and the walker finishes it with
+bursts that are not read (see `Acknowledged bytes`_). The write therefore
+also waits for every read taken up to its cycle. Reads return in any order,
+so each read carries the number of the write it precedes, modulo four, in
+bits 15:14 of its tag, and the unit counts the reads in flight for each
+number. The write queue takes three writes at most, so the numbers in use
+never wrap. The walker sees a cancel in the cycle after the write, and a read
+taken in the cycle of the write carries that write's number. The write is
+done when every port has reached its mark and no read of its number is in
+flight.
+
+The frame counts are 16 bits and compared as reached rather than equal. A
+port FIFO can hold a few hundred frames, and while a write waits for its
+reads the ports go on sending frames decided after it, so the counts can run
+well past its mark. A command that writes the context completes only after
+this pulse, so no read of the old send ring is in flight or issued after its
+completion.
 
 Where requests meet
 -------------------
@@ -607,6 +690,14 @@ Where requests meet
        MAC.
    * - two failed segments of one connection
      - One report, for the first. The second is dropped with its grant.
+   * - context write and a read request of a grant it cancels
+     - A request taken in the cycle of the write is counted by the drain. A
+       request still waiting is withdrawn in the next cycle.
+   * - ``snd_una`` report and a grant of the same connection in intake
+     - The report is forwarded to the grant.
+   * - ``snd_una`` report and a waiting read request of the connection
+     - The request is withdrawn when the report passes every segment cut,
+       unless ``flt_axi`` takes it first.
    * - template read
      - The response must come exactly two cycles after the read is taken.
        This is asserted.
@@ -641,7 +732,12 @@ The two instances share the following:
   instance whose read was taken two cycles before.
 * Error records share the error port, the retransmission path first. A
   record on the port is held until it is taken.
-* Resumes go to both.
+* Resumes and ``snd_una`` reports go to both.
+* Segment records of both paths go into one queue of eight places on
+  ``seg_sent_*``, in first-beat order, new data first when both start in one
+  cycle. While four or more records wait, both paths keep back first beats
+  not yet offered. A first beat already offered stays offered, and the four
+  free places take it.
 
 Each instance has its own read client port of ``flt_axi`` and its own event
 pulses. ``flt_tso_pair`` has the ports of ``flt_tso`` without
@@ -675,6 +771,11 @@ pulses. ``flt_tso_pair`` has the ports of ``flt_tso`` without
      - out
      - ``conn_id_t``
      - connection of the frame, valid with ``retx_sent_o``
+   * - ``seg_sent_valid_o``, ``seg_sent_ready_i``, ``seg_sent_o``
+     - out, in, out
+     - ``tso_sent_t``
+     - records of both paths, to ``flt_conn``, replacing the ports
+       ``seg_sent_*`` of each instance
 
 The parameter ``RETX_BUF_BEATS`` (default 512) sizes the retransmission
 buffer. The retransmission instance has a 512-beat buffer (16 KiB, one read
@@ -686,11 +787,12 @@ Reset
 -----
 
 Reset clears the grant queue, intake, the walker, the slots, the paused and
-resumed bitmaps, the cancel bits, the write-done queue, the accumulators'
+resumed bitmaps, the known bits of ``snd_una``, the cancel bits, the record
+queues, the write-done queue, the accumulators'
 control and the output queue, so grants, reads in flight and frames in flight
 are lost, and a partly sent frame ends without its last beat. The egress,
 ``flt_axi`` and the memory must be reset with the unit. The context RAM,
-resume sequences, header table and buffer are not reset, so every connection must be installed again. ``grant_ready_o``,
+resume sequences, ``snd_una`` RAM, header table and buffer are not reset, so every connection must be installed again. ``grant_ready_o``,
 ``ctx_wr_ready_o`` and every valid output are low during reset and in the
 first cycle after it.
 
@@ -735,9 +837,17 @@ by full summing (``flt_ref_pkg``). Every expected segment must arrive, on the
 output of its path, and ``sent_o`` and ``retx_sent_o`` must pulse once per
 frame started, with the frame's connection on ``sent_conn_o`` or
 ``retx_sent_conn_o``. Every context write must get exactly one ``ctx_done_o``, in
-write order, and no frame of the old generation may leave after it. Each
-phase checks that every context write has had its ``ctx_done_o`` pulse once
-the phase has drained.
+write order, and no frame of the old generation may leave after it. At that
+pulse no read of the connection's ring taken before the write may be open in
+the memory model. Each phase checks that every context write has had its
+``ctx_done_o`` pulse once the phase has drained.
+
+Every frame started on either output must be followed by its record on
+``seg_sent_*`` (connection, generation, sequence range and path), in
+first-beat order, with ready at 70 percent (20 in the random phase). After a
+``snd_una`` report, no burst whose every byte lies below it may be taken
+eight cycles or more after the report, and no segment that it passes whole
+may start more than 600 cycles after it.
 
 .. list-table::
    :header-rows: 1
@@ -791,6 +901,23 @@ the phase has drained.
        latency 533 to 833 cycles, AR ready 80 percent, R valid 90 percent,
        template ready 70 percent
      - all of the above
+   * - acked
+     - a report 5,000 bytes ahead before three grants (passed whole, entered
+       and clear); then reports on segment boundaries while 12 grants of two
+       connections are in the unit
+     - no frame of the first grant, the second sent from the report, the
+       read and frame rules above
+   * - cancel reads
+     - a new generation on each path while 64 KiB grants of MSS 8,920 and
+       1,460 are reading
+     - no read of either ring after its write until the done pulse, no read
+       open at the pulse
+   * - retrieve
+     - eight new generations at random times on a connection (MSS 536 to
+       4,000) of a 25 Gb/s port of the four-port stand-in that also stops
+       inside frames, with a second connection on another port; in alternate
+       rounds the port is stopped and reads come up to 3,000 cycles late
+     - as above, and the assertions of the unit
    * - reset
      - reset for 5 cycles in mid-traffic, then a context write and a grant
        offered in the first cycle after reset
@@ -845,15 +972,15 @@ All nine runs pass.
      - phases and result
    * - seed1, seed2
      - full
-     - every phase above; about 2,400 frames, 4.4 MB of payload, 9,000
-       bursts, 2,300 ACK returns
+     - every phase above; about 2,500 frames, 4.7 MB of payload, 10,000
+       bursts, 2,400 ACK returns
    * - seed3
      - 1/16
      - every phase above
    * - lookup_1
      - 1/16
      - every phase above, with ``match`` and ``known`` each in half of the
-       answers; 1,281 returns checked
+       answers; 1,259 returns checked
    * - quantum_1
      - full
      - 4,096 connections with one grant each, at 1,460, 2,048 and 2,920
@@ -861,7 +988,7 @@ All nine runs pass.
    * - overtake_1, overtake_2
      - full, 1/16
      - the overtake phase (160 grants), then the random phase with 60 grants
-       on 8 connections; 452 frames in overtake_1, 122 of them
+       on 8 connections; 443 frames in overtake_1, 118 of them
        retransmissions started while new data waited
    * - mac_drain_1
      - full
@@ -884,20 +1011,20 @@ All nine runs pass.
      - reads in flight
    * - IPv4, timestamps, MSS 1,460, 16 grants of 64 KiB
      - 720
-     - 117.9 Gb/s
-     - 125.2 Gb/s
+     - 120.5 Gb/s
+     - 128.0 Gb/s
      - 32
    * - IPv6, two tags, timestamps, MSS 8,920, 12 grants of 64 KiB
      - 96
-     - 116.6 Gb/s
-     - 118.3 Gb/s
+     - 117.1 Gb/s
+     - 118.8 Gb/s
      - 32
 
 Rates are counted from the first beat of the first frame to the last beat of
 the last. The wire figure adds the FCS, preamble and minimum gap (24 bytes)
-to each frame. Seeds 2 and 3 are within 1 Gb/s of these. In the retransmit
-phase the retransmission's first beat left 702 cycles after its grant was
-taken (seed 1), with 679 frames of new data queued ahead of it. The limit is the
+to each frame. Seeds 2 and 3 are within 2 Gb/s of these. In the retransmit
+phase the retransmission's first beat left 662 cycles after its grant was
+taken (seed 1), with 678 frames of new data queued ahead of it. The limit is the
 read window: 32 reads of 512 bytes per read latency, about 29 bytes per
 cycle.
 
@@ -1050,10 +1177,12 @@ Limits
   connection whose reads return late holds up the segments granted after it.
 * The paused and resumed bitmaps are ``CFG.conn_count`` flops each, in each
   of the two instances, and the context RAM is held twice.
-* A cancelled grant keeps its place in the walker, which still issues its
-  reads to the old send ring and drops the data. ``ctx_done_o`` does not wait
-  for those reads, so the host must keep the old ring mapped for one read
-  latency after an abort or retrieve completes.
+* A segment cut before a report that still has bytes at or above the new
+  ``snd_una`` is read and sent whole, with its bytes below ``snd_una``. A
+  burst that also holds such bytes is read, and so is the beat that holds
+  ``snd_una``. The peer drops those bytes as already received.
+* The known bits of ``snd_una`` are ``CFG.conn_count`` flops in each
+  instance, and the ``snd_una`` RAM is held twice.
 
 Yosys elaborates ``flt_tso_pair`` (``read_slang``, ``proc``, ``flatten``,
 ``check -assert``) without latches, combinational loops, undriven or multiply

@@ -1428,6 +1428,10 @@ module tb_tso #(
     overtake_ack[c] = ack;
     overtake_window[c] = window;
     check_departure(c, on_retx, ack, window);
+    // Grants of this phase expect no frames, so the record is checked
+    // against the frame it describes
+    fill_start(on_retx, '{gen: conns[c].ctx.gen, id: conn_id_t'(c)}, get32(q, l4 + 4),
+               q.size() - l4 - int'(q[l4+12] >> 4) * 4);
     overtake_frames++;
   endfunction
 

@@ -639,7 +639,7 @@ streaming and one prepared at most) can still leave after it.
 those frames have left their MAC ports and the reads taken before it have
 returned. The unit counts, for each MAC port, the frames decided for it and
 the frames of this path that the port has sent (``port_left_i``), and the
-write waits in a four-entry queue with the decided counts of its cycle. The
+write waits in the drain queue with the decided counts of its cycle. The
 port of a decided frame comes from a table of the grants' ports, filled with
 the header. The frames of one port leave it in decision order, so the write's
 frames have gone when every port's count of frames that left has reached its
@@ -651,7 +651,7 @@ bursts that are not read (see `Acknowledged bytes`_). The write therefore
 also waits for every read taken up to its cycle. Reads return in any order,
 so each read carries the number of the write it precedes, modulo four, in
 bits 15:14 of its tag, and the unit counts the reads in flight for each
-number. The write queue takes three writes at most, so the numbers in use
+number. The drain queue takes three writes at most, so the numbers in use
 never wrap. The walker sees a cancel in the cycle after the write, and a read
 taken in the cycle of the write carries that write's number. The write is
 done when every port has reached its mark and no read of its number is in

@@ -183,7 +183,7 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | TSO transmit by scheduler quantum, 4,096 connections (unit level) | 111.6 Gb/s at a quantum of 1,460 bytes, 108.9 at 2,048, 113.4 at 2,920 | none stated | `make test-tso` (`quantum_1`) |
 | TSO transmit at the top level, 4,096 connections, quantum 2,048, 533-cycle reads, 100G | 127.1 Gb/s on the wire over the middle half of the run | 100 Gb/s | `make test-toe` (`b100_tx_rate4096`) |
 | TSO transmit at the top level, one connection per port, 533-cycle reads, 4 x 25G | 121.4 Gb/s on the wire, 30.5 to 31.3 Gb/s per port (egress ports are not paced to 25 Gb/s) | 100 Gb/s, 25 Gb/s a port | `make test-toe` (`b4x25_tx_rate1`) |
-| ACK order with data both ways on 4 connections | no ACK number back, 577 ACKs checked (100G) and 685 (4 x 25G) | never back | `make test-toe` (`b100_slow_ack_data`, `b4x25_slow_ack_data`) |
+| ACK order with data both ways on 4 connections | no ACK number back, 577 ACKs checked (100G) and 687 (4 x 25G) | never back | `make test-toe` (`b100_slow_ack_data`, `b4x25_slow_ack_data`) |
 | receive of 64-byte frames at 100 Gb/s on one connection, 100G | 20,000 frames, no drop | no drop | `make test-toe` (`b100_rx_small1`) |
 | connection pipeline, 64-byte segments on one connection with `flt_rtx` connected | one every 2.00 cycles, 7 delayed-ACK timer requests | 3.58 cycles | `make test-conn` (`linerate_1`, `linerate_2`) |
 | congestion avoidance by byte counting | one SMSS per round trip over 120 round trips at MSS 1,460 and 100 at 8,920; cwnd equal to the transmit model after 114 round trips at the top level | RFC 5681 section 3.1 | `make test-conn_send` (`avoidance_1`), `make test-toe` (`b100_tx_ca`) |

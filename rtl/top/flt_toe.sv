@@ -781,7 +781,7 @@ module flt_toe
   conn_other_t conn_other;
   logic conn_sent_valid;
   logic conn_sent_ready;
-  flt_tso_pkg::tso_sent_t conn_sent;
+  flt_tso_pkg::tso_sent_t conn_sent;  // segments started, from segmentation
   logic dack_fire_valid;
   conn_id_t dack_fire;
 
@@ -1328,6 +1328,7 @@ module flt_toe
   conn_ref_t [1:0] departed_conn;
   seq_t [1:0] departed_ack;
   logic [1:0][15:0] departed_window;
+  logic [1:0][15:0] departed_part;
 
   flt_ackgen #(
       .CFG(CFG)
@@ -1356,6 +1357,7 @@ module flt_toe
       .departed_conn_i    (departed_conn),
       .departed_ack_i     (departed_ack),
       .departed_window_i  (departed_window),
+      .departed_part_i    (departed_part),
       .out_valid_o        (egress_valid[EG_ACK]),
       .out_ready_i        (egress_ready[EG_ACK]),
       .out_beat_o         (egress_beat[EG_ACK]),
@@ -1402,6 +1404,7 @@ module flt_toe
 
   // SCHEDULER
   logic [Ports-1:0] port_credit;
+  logic [Ports-1:0][EgressClasses-1:0] port_left;
   logic job_valid;
   logic job_ready;
   flt_tso_pkg::tso_grant_t job;
@@ -1450,16 +1453,6 @@ module flt_toe
   conn_id_t retransmit_sent_conn;
   logic retransmit_stale;
 
-  // SEGMENTS SENT
-  logic tso_sent_valid;
-  logic tso_sent_ready;
-  flt_tso_pkg::tso_sent_t tso_sent;
-
-  assign tso_sent_valid = 1'b0;
-  assign tso_sent = '0;
-  assign tso_sent_ready = conn_sent_ready;
-  assign conn_sent_valid = tso_sent_valid;
-  assign conn_sent = tso_sent;
 
   flt_tso_pair #(
       .CFG         (CFG),
@@ -1483,6 +1476,9 @@ module flt_toe
       .resume_valid_i     (send_resume),
       .resume_conn_i      (send_ctx_conn),
       .resume_seq_i       (send_resume_seq),
+      .una_valid_i        (rtx_req_valid && rtx_req.ack_valid),
+      .una_conn_i         (rtx_req.conn),
+      .una_i              (rtx_req.ack),
       .tpl_rd_valid_o     (tpl_rd_valid),
       .tpl_rd_ready_i     (tpl_rd_ready),
       .tpl_rd_conn_o      (tpl_rd_conn),
@@ -1504,6 +1500,7 @@ module flt_toe
       .departed_conn_o    (departed_conn),
       .departed_ack_o     (departed_ack),
       .departed_window_o  (departed_window),
+      .departed_part_o    (departed_part),
       .rd_req_valid_o     (axi_rd_req_valid[RdSegment]),
       .rd_req_ready_i     (axi_rd_req_ready[RdSegment]),
       .rd_req_o           (axi_rd_req[RdSegment]),
@@ -1520,6 +1517,10 @@ module flt_toe
       .retx_out_valid_o   (egress_valid[EG_RTX]),
       .retx_out_ready_i   (egress_ready[EG_RTX]),
       .retx_out_beat_o    (egress_beat[EG_RTX]),
+      .port_left_i        (port_left),
+      .seg_sent_valid_o   (conn_sent_valid),
+      .seg_sent_ready_i   (conn_sent_ready),
+      .seg_sent_o         (conn_sent),
       .err_valid_o        (segment_error_valid),
       .err_ready_i        (segment_error_ready),
       .err_o              (segment_error),
@@ -1597,7 +1598,8 @@ module flt_toe
       .m_tuser      (m_tx_tuser),
       .m_tvalid     (m_tx_tvalid),
       .m_tready     (m_tx_tready),
-      .port_credit_o(port_credit)
+      .port_credit_o(port_credit),
+      .port_left_o  (port_left)
   );
 
   for (genvar port = 0; port < Ports; port++) begin : g_tx_port

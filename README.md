@@ -123,12 +123,17 @@ write responses, reported in receive completions and acknowledged on the wire.
   grants, RTO and persist), the deficit round robin scheduler (`flt_sched`) with a retransmission list trimmed
   by the peer SACK scoreboard, two segmentation paths for new data and retransmissions (`flt_tso_pair`) whose
   ACK number and window come from placement when each segment is decided (a pure ACK waits behind an older
-  decided data segment of its connection, so ACK numbers never go back on the wire), timers and RTO (`flt_rtx`), and
+  decided data segment of its connection, and a waiting segment or pure ACK that a newer data segment of its
+  connection passes takes that segment's values, so ACK numbers never go back on the wire), timers and RTO
+  (`flt_rtx`), and
   transmit pass-through (`flt_tso_pass`, frames of up to 9,212 bytes). Segmentation keeps 16 grants in
   flight and reads in bursts of 16 beats cut only at 4 KiB pages. In the four-port build each egress port has
   its own new-data list, picked only while the port has credit, with grants of at most 9,216 bytes. Persist probes back off
   exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments have
-  left. Grants are whole segments unless they reach the send tail (sender silly-window avoidance). A
+  left their MAC ports and its send-ring reads have returned, and a cancelled grant issues no further reads.
+  Segmentation trims or skips granted bytes that a reported `snd_una` has passed, drops a segment acknowledged
+  whole, and reports every segment it starts (`tso_sent_t`). Grants are whole segments unless they reach the
+  send tail (sender silly-window avoidance). A
   send-ring read error pauses its connection and writes a TX_ERROR receive completion. Per-connection
   counters 3 to 5 count segments sent, retransmissions and duplicate ACKs.
 - IPv4 reassembly (`flt_frag`) wired into `flt_toe`: a fragment that passes its checks is held in one of 64
@@ -178,11 +183,11 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | abort walks of 72 buffers inside the buffer manager beside the audit and a burst of island joins | at most 2 cycles over 2n (43 before the walker's priority) | two cycles per buffer | `make test-bufmgr` (`walk_loaded`) |
 | steal bursts, 200 bursts of 5 to 16 provisional in-order segments | every reserve back at 16 after each burst, 2,113 and 2,129 steals | reserve refilled after every steal | `make test-bufmgr_clients` (`steal_burst_1`, `steal_burst_2`) |
 | FIFO order, loss, duplication, occupancy and progress | proved for the flop FIFO of depth 4; the RAM FIFO of depth 128 checked to 20 cycles | none stated | `make formal` |
-| TSO transmit, 533-cycle read latency (unit level) | 126.0 Gb/s on the wire at MSS 1,460, 117.2 at MSS 8,920 | 100 Gb/s | `make test-tso` |
-| TSO transmit by scheduler quantum, 4,096 connections (unit level) | 111.3 Gb/s at a quantum of 1,460 bytes, 109.1 at 2,048, 113.9 at 2,920 | none stated | `make test-tso` (`quantum_1`) |
-| TSO transmit at the top level, 4,096 connections, quantum 2,048, 533-cycle reads, 100G | 127.0 Gb/s on the wire over the middle half of the run | 100 Gb/s | `make test-toe` (`b100_tx_rate4096`) |
+| TSO transmit, 533-cycle read latency (unit level) | 128.0 Gb/s on the wire at MSS 1,460, 118.8 at MSS 8,920 | 100 Gb/s | `make test-tso` |
+| TSO transmit by scheduler quantum, 4,096 connections (unit level) | 111.6 Gb/s at a quantum of 1,460 bytes, 108.9 at 2,048, 113.4 at 2,920 | none stated | `make test-tso` (`quantum_1`) |
+| TSO transmit at the top level, 4,096 connections, quantum 2,048, 533-cycle reads, 100G | 127.1 Gb/s on the wire over the middle half of the run | 100 Gb/s | `make test-toe` (`b100_tx_rate4096`) |
 | TSO transmit at the top level, one connection per port, 533-cycle reads, 4 x 25G | 121.4 Gb/s on the wire, 30.5 to 31.3 Gb/s per port (egress ports are not paced to 25 Gb/s) | 100 Gb/s, 25 Gb/s a port | `make test-toe` (`b4x25_tx_rate1`) |
-| ACK order with data both ways on 4 connections | no ACK number back, 577 ACKs checked (100G) and 685 (4 x 25G) | never back | `make test-toe` (`b100_slow_ack_data`, `b4x25_slow_ack_data`) |
+| ACK order with data both ways on 4 connections | no ACK number back, 577 ACKs checked (100G) and 687 (4 x 25G) | never back | `make test-toe` (`b100_slow_ack_data`, `b4x25_slow_ack_data`) |
 | receive of 64-byte frames at 100 Gb/s on one connection, 100G | 20,000 frames, no drop | no drop | `make test-toe` (`b100_rx_small1`) |
 | connection pipeline, 64-byte segments on one connection with `flt_rtx` connected | one every 2.00 cycles, 7 delayed-ACK timer requests | 3.58 cycles | `make test-conn` (`linerate_1`, `linerate_2`) |
 | congestion avoidance by byte counting | one SMSS per round trip over 120 round trips at MSS 1,460 and 100 at 8,920; cwnd equal to the transmit model after 114 round trips at the top level | RFC 5681 section 3.1 | `make test-conn_send` (`avoidance_1`), `make test-toe` (`b100_tx_ca`) |
@@ -249,6 +254,9 @@ Features not built or not complete:
   table.
 
 Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a listed run stops after 120 s):
+- `ackgen/full_queue_1`: a request that waits in the ACK generator's input register while its 16-entry
+  queue is full misses a data segment of its connection that leaves meanwhile, and its ACK leaves with the
+  older ACK number and window. Requests in placement's ACK queue behave the same way.
 - `toe/b100_rx_drain_rate`: 64-byte island drains at line rate still drop frames at the input FIFO after
   the drain walker was made faster (64 to 73 segments on each of five connections). Before that change the
   walker read one chain buffer about every 6 cycles and its walk queue held commits in the fill bursts, and
@@ -291,15 +299,13 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   sends all its bursts back to back.
 - Transmit: a command that writes the send context waits for the old generation's decided segments to
   leave, so a MAC that holds tready low also holds the command queue (an assertion bounds the wait while
-  the MAC is ready). Reads already issued for a cancelled grant still reach the old send ring after the
-  command completes.
+  the MAC is ready). A segment that segmentation had started to read when `snd_una` passed into it is
+  still read and sent whole, so its bytes below the reported `snd_una` can be read after the report.
   When both segmentation paths return an ACK in one cycle, the new-data return is dropped, which costs one
   pure ACK. IP IDs already taken by grants that a read error cancels are skipped. The scheduler's port RAM
   is not reset, so install must write a connection's template before its first wake. The 9,216-byte grant
   cap of the four-port build is a constant. An RTO moves snd_nxt back to snd_una (go-back); transmit
-  pass-through handles one frame at a time (about 9 Gb/s with 533 to 700-cycle reads, no target set). A
-  pure ACK already in the ACK generator's pipeline or placement's ACK queue when a newer data segment
-  leaves can still follow it with an older ACK number. A held pure ACK holds the ACKs of other connections
+  pass-through handles one frame at a time (about 9 Gb/s with 533 to 700-cycle reads, no target set). A held pure ACK holds the ACKs of other connections
   behind it until the data segment leaves, and while any data segment waits to leave every pure ACK leaves
   a cycle later. The scheduler takes no pick in a cycle that takes a wake or an answer (its tables are
   single-port), so a request leaves every 4 cycles while inputs arrive every other cycle. ACKs of new data

@@ -48,33 +48,42 @@ package flt_ackgen_pkg;
   // window instead and keeps its SACK blocks, so a duplicate ACK still counts
   // at the peer. It is dropped when it was a delayed ACK and the segment
   // already acknowledged more, or when a SACK block would no longer lie above
-  // the new ACK number.
+  // the new ACK number. Of two segments the newer is used, and path 1 only
+  // when it is strictly newer. Every compare is made against the request and
+  // both segments at once, so the rule costs one compare in depth.
   function automatic passed_t passed(ack_fields_t request, logic [1:0] departed_valid,
                                      conn_ref_t [1:0] departed_conn, seq_t [1:0] departed_ack,
                                      logic [1:0][15:0] departed_window);
-    passed_t result;
-    logic    hit;
-    logic    stale_block;
-    result        = '0;
-    result.ack    = request.ack;
-    result.window = request.window;
-    hit           = 1'b0;
+    passed_t       result;
+    logic    [1:0] same;
+    logic    [1:0] over_request;
+    logic    [1:0] stale_block;
+    logic    [1:0] moved;
+    logic    [1:0] pick;
+    logic          second_newer;
     for (int unsigned p = 0; p < 2; p++) begin
-      if (departed_valid[p] && departed_conn[p] == request.conn && ack_fields_ahead(
-              departed_ack[p], departed_window[p], result.ack, result.window
-          )) begin
-        hit           = 1'b1;
-        result.path   = 1'(p);
-        result.ack    = departed_ack[p];
-        result.window = departed_window[p];
+      same[p] = departed_valid[p] && departed_conn[p] == request.conn;
+      over_request[p] = same[p] &&
+          ack_fields_ahead(departed_ack[p], departed_window[p], request.ack, request.window);
+      stale_block[p] = 1'b0;
+      for (int unsigned b = 0; b < AckSackBlocks; b++) begin
+        stale_block[p] |= 2'(b) < request.sack_count &&
+            !after(request.sack_left[b], departed_ack[p]);
       end
+      moved[p] = departed_ack[p] != request.ack;
     end
-    stale_block = 1'b0;
-    for (int unsigned b = 0; b < AckSackBlocks; b++) begin
-      stale_block |= 2'(b) < request.sack_count && !after(request.sack_left[b], result.ack);
-    end
-    result.drop  = hit && (stale_block || !request.immediate && result.ack != request.ack);
-    result.raise = hit && !result.drop;
+    second_newer =
+        ack_fields_ahead(departed_ack[1], departed_window[1], departed_ack[0], departed_window[0]);
+    pick[1] = same[1] && (over_request[0] ? second_newer : over_request[1]);
+    pick[0] = over_request[0] && !pick[1];
+
+    result = '0;
+    result.path = pick[1];
+    result.ack = pick[1] ? departed_ack[1] : pick[0] ? departed_ack[0] : request.ack;
+    result.window = pick[1] ? departed_window[1] : pick[0] ? departed_window[0] : request.window;
+    result.drop   = pick[1] && (stale_block[1] || !request.immediate && moved[1])
+                    || pick[0] && (stale_block[0] || !request.immediate && moved[0]);
+    result.raise = pick != '0 && !result.drop;
     return result;
   endfunction
 

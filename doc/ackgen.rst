@@ -12,8 +12,9 @@ that already has a request waiting are merged into it.
 The file list is ``rtl/tx/flt_ackgen.f``. It holds ``flt_ackgen_pkg`` (the
 rule for requests passed by data segments), ``flt_ackgen`` (template RAM, read
 arbitration, credits, the tracks of issued requests and the output),
-``flt_ackgen_queue`` (the waiting requests) and ``flt_ackgen_frame`` (fields,
-checksums and frame assembly).
+``flt_ackgen_sent`` (the values last sent in a data segment of each
+connection), ``flt_ackgen_queue`` (the input register and the waiting
+requests) and ``flt_ackgen_frame`` (fields, checksums and frame assembly).
 
 Ports
 -----
@@ -286,10 +287,10 @@ until its last beat is taken, as the egress requires.
 Request queue
 -------------
 
-A taken request passes a skid register and then enters a queue of 16
-entries. Each entry holds one request, and the queue keeps at most one entry
-per connection number. The arriving request is compared with all entries at
-once. When an entry of the same connection is waiting, the new request
+A taken request passes an input register of three entries and then enters
+a queue of 16 entries. Each entry holds one request, and the queue keeps at
+most one entry per connection number. The arriving request is compared with
+all entries at once. When an entry of the same connection is waiting, the new request
 overwrites it in place, whatever either generation is, and ``coalesced_o``
 pulses. The entry keeps its place in the queue. Otherwise the request is
 appended. Requests leave the queue in order.
@@ -299,9 +300,12 @@ A request that arrives in that same cycle for the same connection is not
 merged into it but appended, so both are sent. A request already past the
 queue is never replaced.
 
-``req_ready_o`` is the registered ready of the skid register, which holds two
-requests. It falls only when the queue is full and the skid register has
-filled behind it.
+A request stays in the input register for at least one cycle, in which it
+takes the answer of the table of values sent (see `Values already sent`_), and
+can enter the queue in the cycle after. ``req_ready_o`` is a flop that is
+high while the input register will have room in the next cycle, so requests
+are taken at one per cycle and the ready falls only when the queue is full
+and the input register has filled behind it.
 
 Order with data segments
 ------------------------
@@ -322,12 +326,13 @@ a held head gets a new answer a cycle later. While a data segment is
 decided, every ACK leaves one cycle later than the latency table gives.
 
 A pure ACK released before a segment's lookup can be overtaken the other
-way, when it is still inside the generator as the segment's first beat is
-taken. Each departed segment is therefore compared with every waiting
-request and with the request arriving from the skid register in that cycle.
-A request of the same connection and generation that is older, by the same
-rule, has been passed by the segment, and sending it as it is would take the
-ACK number back or move the right edge left. The request is changed as
+way, when it has not started yet as the segment's first beat is taken. Each
+departed segment is therefore compared with every request in the input
+register and the queue, and a request taken later is compared with the
+values last sent for its connection (see `Values already sent`_). A request
+of the same connection and generation that is older, by the same rule, has
+been passed by the segment, and sending it as it is would take the ACK number
+back or move the right edge left. The request is changed as
 follows.
 
 * A delayed request (``immediate`` clear) whose ACK number is below the
@@ -343,8 +348,11 @@ follows.
 
 A dropped request keeps its place and is removed when it reaches the head,
 without a template read or a credit, and ``superseded_o`` pulses. A newer
-request that merges into it clears the mark. When both paths report a
-segment of the connection in one cycle, the newer of the two is used.
+request that merges into it clears the mark. A request that is already
+dropped when it reaches the queue is not merged into the waiting request of
+its connection, which stays as it is, and counts as merged (``coalesced_o``).
+When both paths report a segment of the connection in one cycle, the newer of
+the two is used.
 
 The same rule follows a request after its issue, up to the cycle in which
 its first beat goes into the output register. The head is compared in the
@@ -362,9 +370,59 @@ A frame whose first beat is in the output register is at the head of the
 ACK class, which the egress serves before data, so no data segment of its
 port can start before it. Only a segment whose first beat is taken in the
 cycle the frame's first beat enters the output register can still leave
-ahead of it with newer values. A request still in placement's ACK queue is
-not seen, nor is a request in the input register, and both only wait there
-while this unit's queue is full (run ``full_queue_1``).
+ahead of it with newer values.
+
+Values already sent
+-------------------
+
+A request can wait in front of the generator, in placement's ACK queue or at
+``req_i``, while a data segment of its connection leaves with newer values.
+The generator therefore keeps the ACK number, window and generation of the
+last data segment of every connection whose first beat was taken, and reads
+them for each request as it is taken. The request is changed by the rule
+above as if that segment had left while it waited. A request that placement
+forms after a segment left is never older than the segment, so the rule
+leaves it alone.
+
+The values are written blindly on every departure, because the ACK fields of
+the data segments of one connection never go back when they leave (the
+segmentation note, section Order with pure ACKs). Both paths can report in
+one cycle only for the same connection, since the egress takes one beat per
+cycle, and the newer values are written. A departure of two connections in
+one cycle is an assertion failure.
+
+A request taken in cycle t is answered in cycle t+1 as follows, so that no
+departure falls between the table and the comparisons that follow the
+request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - departure of the connection
+     - seen by the request through
+   * - before cycle t
+     - the RAM word read in cycle t
+   * - in cycle t
+     - a register beside the RAM, because the RAM returns the old word for a
+       read of the address being written
+   * - in cycle t+1
+     - the answer itself, which takes the departure directly
+   * - from cycle t+2 on
+     - the comparison of every waiting request with each departure
+
+A known bit per connection says that the values are valid. Reset clears every
+bit, and a template write clears the bit of its connection, after a
+departure in the same cycle. A read in the cycle of that write already sees
+the bit cleared. The stored generation must also match the request's, so a
+segment of an earlier generation never changes a request.
+
+The values sit in an ``flt_ram_1r1w`` of ``CFG.conn_count`` words of 52 bits
+(generation, ACK number, window), and the known bits in flops. A request may
+be taken in the cycle of a departure, so the RAM reads and writes in one cycle
+and cannot use the single-port option. By the wrappers' mapping rule the full
+size takes 32 ``fakeregfile_128x64`` macros (64 of the 64 x 64 kind would be
+needed) and 4,096 flops, and the 1/16 size takes 2 macros and 256 flops.
 
 Generation check
 ----------------
@@ -406,7 +464,8 @@ Pipeline and timing
 We issue a request into the pipeline only when one of four frame credits is
 free. A credit returns when the last beat of a frame leaves the frame queue or
 when a request is dropped as stale, so the pipeline never stalls and needs no
-enable.
+enable. A request taken in cycle t-3 merges the table's answer in t-2, enters
+the queue in t-1 and can be issued as the queue head in t.
 
 .. list-table::
    :header-rows: 1
@@ -445,11 +504,11 @@ No stage has more than one carry-propagate add. The widest sum is 48 words of
    * - from
      - cycles
    * - request taken to first beat valid
-     - 9
+     - 10
    * - template read taken to response
      - 2
    * - request taken to ``stale_o`` for a stale request
-     - 5
+     - 6
 
 Throughput
 ----------
@@ -490,8 +549,9 @@ Requests are taken at one per cycle while the queue has room.
 Reset
 -----
 
-Reset clears the queue, the pipeline, the credits, the frame queue and the
-output register, so every waiting request and every frame in flight is lost.
+Reset clears the input register, the queue, the pipeline, the credits, the
+frame queue, the output register and the known bits of the values sent, so
+every waiting request and every frame in flight is lost.
 A frame that was partly sent ends without its last beat, and the egress is
 reset with the unit. The template RAM is not reset and keeps its contents.
 ``req_ready_o``, ``tpl_wr_ready_o``, ``tpl_rd_ready_o`` and ``out_valid_o`` are
@@ -507,8 +567,9 @@ that ``first`` and ``last`` frame every frame with full beats in between, that
 the frame queue never overflows, that the credit count stays in range, that
 only one user wins the read port, that connection numbers are in range, that
 templates have at most two tags, and that no ready or valid is high in reset.
-The queue asserts at most one entry per connection and a count that matches
-its entries.
+The queue asserts at most one entry per connection, a count that matches
+its entries and no request taken into a full input register. The table of
+values sent asserts that departures in one cycle are of one connection.
 
 Verification
 ------------
@@ -545,7 +606,7 @@ and its cycle with the read cycle plus two.
      - every field, both checksums
    * - latency
      - one request to an idle unit
-     - 9 cycles to the first beat
+     - 10 cycles to the first beat
    * - coalescing
      - output stalled, 8 requests to other connections, then 5 to one
        connection
@@ -568,7 +629,7 @@ and its cycle with the read cycle plus two.
        with the same ACK number and a larger window, then one with a lower
        ACK number
      - nothing leaves for 100 cycles while the newer ones wait, both leave
-       once the segment is gone, the older one leaves after 10 cycles
+       once the segment is gone, the older one leaves after 11 cycles
    * - passed
      - a held request, then a departure record of its connection ahead of
        it, for a delayed request 1,460 bytes below, an immediate one with two
@@ -586,11 +647,21 @@ and its cycle with the read cycle plus two.
      - the immediate one leaves with the record's ACK number and window and
        a correct checksum, the other two are dropped with one
        ``superseded_o`` pulse each
+   * - sent values
+     - a departure record of a connection from 40 cycles before to 3 cycles
+       after the cycle its request is taken, for an immediate request, a
+       delayed one below the record and one with a SACK block at the
+       record's ACK number; then a record equal to a request, a record
+       followed by a template write, and a record of the previous generation
+     - the immediate one leaves with the record's ACK number and window, the
+       other two are dropped with one ``superseded_o`` pulse each, and the
+       last three requests leave unchanged
    * - full queue (run ``full_queue_1`` only)
-     - output stalled, requests of other connections until 16 wait, then a
-       request that stays in the input register and a departure record of
-       its connection ahead of it
-     - the request leaves with the record's ACK number and window
+     - output stalled, requests of other connections until 16 wait and the
+       input register is full, one of them for a connection that then gets a
+       departure record, and one more request held at ``req_i`` with a
+       departure record of its own connection
+     - both requests leave with their record's ACK number and window
    * - random
      - 4,000 requests, 5 percent stale, random output ready from 30 to 95
        percent, template reads at up to 50 percent and writes at 10 percent
@@ -612,18 +683,14 @@ and its cycle with the read cycle plus two.
    * - run
      - build
      - result
-   * - seed1, seed2
+   * - seed1, seed2, full_queue_1
      - full size
      - pass
    * - seed3
      - 1/16 size
      - pass
-   * - full_queue_1
-     - full size
-     - fails (listed in ``dv/known_failures.txt``): only the full-queue
-       phase, in which the passed request leaves with its old ACK number
 
-Each run decodes about 3,300 frames. Before the carry phase was added, a fold
+Each seed run decodes about 3,400 frames. Before the carry phase was added, a fold
 without its end-around carry passed every other phase, because the random
 sums carry out of 16 bits in well under one frame in a thousand.
 

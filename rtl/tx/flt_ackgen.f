@@ -1,4 +1,5 @@
 rtl/tx/flt_ackgen_pkg.sv
+rtl/tx/flt_ackgen_sent.sv
 rtl/tx/flt_ackgen_queue.sv
 rtl/tx/flt_ackgen_frame.sv
 rtl/tx/flt_ackgen.sv

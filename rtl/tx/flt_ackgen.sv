@@ -85,8 +85,10 @@ module flt_ackgen #(
   ack_req_t head;
   logic     head_superseded;
   logic     head_drop;
+  logic     ram_write;  // template write, which also clears the connection's sent values
 
   flt_ackgen_queue #(
+      .CFG  (CFG),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk_i            (clk_i),
@@ -102,6 +104,8 @@ module flt_ackgen #(
       .departed_conn_i  (departed_conn_i),
       .departed_ack_i   (departed_ack_i),
       .departed_window_i(departed_window_i),
+      .clear_valid_i    (ram_write),
+      .clear_conn_i     (tpl_wr_conn_i),
       .coalesced_o      (coalesced_o)
   );
 
@@ -171,7 +175,6 @@ module flt_ackgen #(
 
   // TEMPLATE RAM
   logic          ram_read;
-  logic          ram_write;
   ack_template_t ram_data;
 
   assign tpl_wr_ready_o = run_q;

@@ -1,6 +1,7 @@
 // Waiting ACK requests, one per connection, newest fields kept.
 module flt_ackgen_queue #(
-    parameter int unsigned DEPTH = 16
+    parameter flt_pkg::cfg_t CFG   = flt_pkg::CFG_100G,
+    parameter int unsigned   DEPTH = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,6 +21,10 @@ module flt_ackgen_queue #(
     input flt_pkg::seq_t [1:0] departed_ack_i,
     input logic [1:0][15:0] departed_window_i,
 
+    // TEMPLATE WRITES
+    input logic              clear_valid_i,
+    input flt_pkg::conn_id_t clear_conn_i,
+
     output logic coalesced_o  // a waiting request was replaced
 );
 
@@ -27,24 +32,6 @@ module flt_ackgen_queue #(
 
   localparam int unsigned PtrBits = $clog2(DEPTH);
   localparam int unsigned CountBits = $clog2(DEPTH + 1);
-
-  // INPUT REGISTER
-  logic     arrival_valid;
-  logic     arrival_ready;
-  ack_req_t arrival;
-
-  flt_skid #(
-      .T(ack_req_t)
-  ) u_in_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i),
-      .in_ready_o (in_ready_o),
-      .in_data_i  (in_req_i),
-      .out_valid_o(arrival_valid),
-      .out_ready_i(arrival_ready),
-      .out_data_o (arrival)
-  );
 
   // PASSED BY DATA SEGMENTS
   function automatic flt_ackgen_pkg::passed_t passed(ack_req_t request);
@@ -59,6 +46,129 @@ module flt_ackgen_queue #(
     );
   endfunction
 
+  // VALUES ALREADY SENT
+  // A request may have waited in front of this unit while a data segment of
+  // its connection left, so the table of the newest values sent is read as
+  // the request is taken.
+  logic             in_take;
+  logic             newest_valid;
+  conn_ref_t        newest_conn;
+  seq_t             newest_ack;
+  logic      [15:0] newest_window;
+
+  assign in_take = in_valid_i && in_ready_o;
+
+  flt_ackgen_sent #(
+      .CFG(CFG)
+  ) u_sent (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .departed_valid_i (departed_valid_i),
+      .departed_conn_i  (departed_conn_i),
+      .departed_ack_i   (departed_ack_i),
+      .departed_window_i(departed_window_i),
+      .clear_valid_i    (clear_valid_i),
+      .clear_conn_i     (clear_conn_i),
+      .rd_valid_i       (in_take),
+      .rd_conn_i        (in_req_i.conn.id),
+      .newest_valid_o   (newest_valid),
+      .newest_conn_o    (newest_conn),
+      .newest_ack_o     (newest_ack),
+      .newest_window_o  (newest_window)
+  );
+
+  // INPUT REGISTER
+  // The newest entry merges the table's answer in the cycle after it was
+  // taken and can go on to the queue one cycle later. Three entries keep one
+  // request a cycle behind the registered ready.
+  localparam int unsigned InDepth = 3;
+  localparam int unsigned InCountBits = 2;
+
+  ack_req_t                          waiting_q                                            [InDepth];
+  logic      [    InDepth-1:0]       waiting_drop_q;
+  logic      [InCountBits-1:0]       waiting_count_q;
+  logic                              fresh_q;  // newest entry taken in the previous cycle
+  ack_req_t                          waiting_next                                         [InDepth];
+  logic      [    InDepth-1:0]       waiting_drop_next;
+  logic      [InCountBits-1:0]       waiting_count_next;
+  logic                              arrival_valid;
+  logic                              arrival_ready;
+  logic                              arrival_leave;
+  ack_req_t                          arrival;
+
+  // The table's answer stands as the only departure for the newest entry
+  logic      [            1:0]       sent_valid;
+  conn_ref_t [            1:0]       sent_conn;
+  seq_t      [            1:0]       sent_ack;
+  logic      [            1:0][15:0] sent_window;
+
+  assign sent_valid    = {1'b0, newest_valid};
+  assign sent_conn     = {2{newest_conn}};
+  assign sent_ack      = {2{newest_ack}};
+  assign sent_window   = {2{newest_window}};
+
+  assign arrival_valid = waiting_count_q > InCountBits'(fresh_q);
+  assign arrival       = waiting_q[0];
+  assign arrival_leave = arrival_valid && arrival_ready;
+
+  always_comb begin
+    ack_req_t                                  updated      [InDepth];
+    logic                    [    InDepth-1:0] updated_drop;
+    // verilator lint_off UNUSEDSIGNAL
+    flt_ackgen_pkg::passed_t                   result;
+    // verilator lint_on UNUSEDSIGNAL
+    logic                    [InCountBits-1:0] slot;
+
+    // Follow the departures, or the table for the newest entry
+    for (int unsigned i = 0; i < InDepth; i++) begin
+      if (fresh_q && InCountBits'(i) == waiting_count_q - 1'b1) begin
+        result = flt_ackgen_pkg::passed(flt_ackgen_pkg::fields_of(waiting_q[i]), sent_valid,
+                                        sent_conn, sent_ack, sent_window);
+      end else begin
+        result = passed(waiting_q[i]);
+      end
+      updated[i]        = waiting_q[i];
+      updated[i].ack    = result.ack;
+      updated[i].window = result.window;
+      updated_drop[i]   = waiting_drop_q[i] || result.drop;
+    end
+
+    // Shift out the arrival, then append
+    for (int unsigned i = 0; i < InDepth; i++) begin
+      if (arrival_leave && i + 1 < InDepth) begin
+        waiting_next[i]      = updated[i+1];
+        waiting_drop_next[i] = updated_drop[i+1];
+      end else begin
+        waiting_next[i]      = updated[i];
+        waiting_drop_next[i] = updated_drop[i];
+      end
+    end
+    slot = waiting_count_q - InCountBits'(arrival_leave);
+    if (in_take) begin
+      waiting_next[slot]      = in_req_i;
+      waiting_drop_next[slot] = 1'b0;
+    end
+    waiting_count_next = slot + InCountBits'(in_take);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_drop_q  <= '0;
+      waiting_count_q <= '0;
+      fresh_q         <= 1'b0;
+      in_ready_o      <= 1'b0;
+    end else begin
+      waiting_drop_q  <= waiting_drop_next;
+      waiting_count_q <= waiting_count_next;
+      fresh_q         <= in_take;
+      in_ready_o      <= waiting_count_next != InCountBits'(InDepth);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    waiting_q <= waiting_next;
+  end
+
   // ENTRIES
   ack_req_t                 slot_q       [DEPTH];
   logic     [    DEPTH-1:0] used_q;
@@ -67,7 +177,6 @@ module flt_ackgen_queue #(
   logic     [  PtrBits-1:0] tail_q;
   logic     [CountBits-1:0] count_q;
   logic     [    DEPTH-1:0] match;
-  logic                     take;
   logic                     merge;
   logic                     append;
   logic                     pop;
@@ -77,7 +186,6 @@ module flt_ackgen_queue #(
   assign out_superseded_o = superseded_q[head_q];
   assign pop              = out_valid_o && out_ready_i;
   assign arrival_ready    = count_q != CountBits'(DEPTH);
-  assign take             = arrival_valid && arrival_ready;
 
   // The head entry leaving in this cycle is not merged into, because its
   // fields are already on their way to the template read.
@@ -87,8 +195,8 @@ module flt_ackgen_queue #(
     end
   end
 
-  assign merge  = take && match != '0;
-  assign append = take && match == '0;
+  assign merge  = arrival_leave && match != '0;
+  assign append = arrival_leave && match == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,19 +221,27 @@ module flt_ackgen_queue #(
 
   // An arrival's raise is the same as writing its passed values
   // verilator lint_off UNUSEDSIGNAL
-  flt_ackgen_pkg::passed_t arrival_passed;
-  flt_ackgen_pkg::passed_t slot_passed    [DEPTH];
+  flt_ackgen_pkg::passed_t             arrival_passed;
+  flt_ackgen_pkg::passed_t             slot_passed    [DEPTH];
   // verilator lint_on UNUSEDSIGNAL
+  logic                                arrival_drop;
+  logic                    [DEPTH-1:0] written;
 
+  // A dropped arrival carries nothing that the waiting request of its
+  // connection lacks, so it counts as merged and leaves that request as it is.
   always_comb begin
     arrival_passed = passed(arrival);
-    for (int unsigned i = 0; i < DEPTH; i++) slot_passed[i] = passed(slot_q[i]);
+    arrival_drop   = waiting_drop_q[0] || arrival_passed.drop;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      slot_passed[i] = passed(slot_q[i]);
+      written[i] = merge && match[i] && !arrival_drop || append && tail_q == PtrBits'(i);
+    end
   end
 
   // The head leaving in this cycle has already been issued or dropped.
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if ((merge && match[i]) || (append && tail_q == PtrBits'(i))) begin
+      if (written[i]) begin
         slot_q[i]        <= arrival;
         slot_q[i].ack    <= arrival_passed.ack;
         slot_q[i].window <= arrival_passed.window;
@@ -141,8 +257,7 @@ module flt_ackgen_queue #(
       superseded_q <= '0;
     end else begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        if ((merge && match[i]) || (append && tail_q == PtrBits'(i)))
-          superseded_q[i] <= arrival_passed.drop;
+        if (written[i]) superseded_q[i] <= arrival_drop;
         else if (used_q[i] && !(pop && head_q == PtrBits'(i)) && slot_passed[i].drop)
           superseded_q[i] <= 1'b1;
       end
@@ -156,12 +271,16 @@ module flt_ackgen_queue #(
   end
 
   one_entry_per_connection :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> $onehot0(match));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrival_leave |-> $onehot0(match));
 
   count_matches_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == CountBits'($countones(
       used_q
   )));
+
+  input_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_take |-> waiting_count_q - InCountBits'(arrival_leave) < InCountBits'(InDepth));
 
   entries_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q != '0 |-> used_q[head_q]);

@@ -13,9 +13,9 @@ module tb_ackgen #(
   localparam int Conns = CFG.conn_count;
   localparam int Active = 40;  // connections that get ACK requests
   localparam int Spare = 8;  // connections rewritten during traffic
-  localparam int RequestLatency = 9;  // request taken to first beat, unloaded
+  localparam int RequestLatency = 10;  // request taken to first beat, unloaded
   localparam int ReadLatency = 2;
-  localparam int StaleLatency = 5;
+  localparam int StaleLatency = 6;
   localparam int QueueDepth = 16;
   localparam longint Watchdog = 400_000;
 
@@ -103,6 +103,7 @@ module tb_ackgen #(
   ack_template_t model[int];  // templates as written
   ack_req_t pending[int][$];  // requests taken and not yet answered
   int frames_for[int];
+  bit departed_for[int];  // connections with a departure since their last template write
 
   int errors = 0;
   longint cycle = 0;
@@ -496,6 +497,15 @@ module tb_ackgen #(
     wr_data  <= t;
     do @(posedge clk); while (!wr_ready);
     wr_valid <= 1'b0;
+    departed_for.delete(int'(conn));
+  endtask
+
+  // The unit keeps the newest values sent per connection until a template
+  // write, so later phases with random ACK numbers start from a rewrite.
+  task automatic forget_departures();
+    int conns[$];
+    foreach (departed_for[conn]) conns.push_back(conn);
+    foreach (conns[i]) install(conn_id_t'(conns[i]), model[conns[i]]);
   endtask
 
   task automatic send(ack_req_t r);
@@ -797,6 +807,7 @@ module tb_ackgen #(
     if (frames - frames_before != 3 || supersedes != 2)
       fail("a request equal to a segment that left was not sent");
     check_accounts("order");
+    forget_departures();
   endtask
 
   // One request held behind the stand-in segment, then a departure ahead of it
@@ -847,6 +858,7 @@ module tb_ackgen #(
     departed_ack[path]    <= ack;
     departed_window[path] <= window;
     departed_part[path]   <= fold(64'(ack[31:16]) + 64'(ack[15:0]) + 64'(window));
+    departed_for[int'(conn.id)] = 1;
     @(posedge clk);
     departed_valid <= '0;
   endtask
@@ -868,6 +880,7 @@ module tb_ackgen #(
     conn = '{gen: model[int'(active[2])].gen, id: active[2]};
     for (int delay = 1; delay <= 14; delay++) begin
       for (int kind = 0; kind < 3; kind++) begin
+        forget_departures();
         ready_pct = 0;
         send(random_request(active[3], 0));
         wait_cycles(12);
@@ -899,16 +912,20 @@ module tb_ackgen #(
       end
     end
     check_accounts("in flight");
+    forget_departures();
   endtask
 
-  // A request that waits in the input register while the queue is full, and
-  // a data segment of its connection that leaves with newer values meanwhile.
-  // By the rule for waiting requests the ACK must leave with the segment's
-  // ACK number and window.
+  // Requests that wait while the queue is full, and data segments of their
+  // connections that leave with newer values meanwhile. One request waits in
+  // the input register and one is held at the request port, where it stands
+  // for a request in the requester's own queue. By the rule for waiting
+  // requests both ACKs must leave with their segment's ACK number and window.
   task automatic test_full_queue();
-    ack_req_t  request;
-    conn_ref_t conn;
-    $display("request waiting outside a full queue");
+    ack_req_t  registered;
+    ack_req_t  offered;
+    conn_ref_t registered_conn;
+    conn_ref_t offered_conn;
+    $display("requests waiting outside a full queue");
     drain();
     clear_accounts();
     ready_pct = 0;
@@ -917,18 +934,141 @@ module tb_ackgen #(
       wait_cycles(4);
     end
     if (dut.u_queue.count_q != 5'd16) fail("request queue not full");
-    request = random_request(active[2], 0);
-    request.immediate = 1;
-    request.sack_count = 2'd0;
-    send(request);
+    registered = random_request(active[2], 0);
+    registered.immediate = 1;
+    registered.sack_count = 2'd0;
+    send(registered);
+    send(random_request(active[5], 0));
+    send(random_request(active[6], 0));
+    wait_cycles(2);
+    if (req_ready) fail("input register not full");
+
+    offered = random_request(active[4], 0);
+    offered.immediate = 1;
+    offered.sack_count = 2'd0;
+    req_valid <= 1'b1;
+    req <= offered;
     wait_cycles(5);
-    conn = '{gen: model[int'(active[2])].gen, id: active[2]};
-    depart(0, conn, request.ack + 32'd1000, 16'h1000);
-    pending[int'(active[2])][$].ack = request.ack + 32'd1000;
+    registered_conn  = '{gen: model[int'(active[2])].gen, id: active[2]};
+    offered_conn = '{gen: model[int'(active[4])].gen, id: active[4]};
+    depart(0, registered_conn, registered.ack + 32'd1000, 16'h1000);
+    depart(1, offered_conn, offered.ack + 32'd2000, 16'h2000);
+    pending[int'(active[2])][$].ack = registered.ack + 32'd1000;
     pending[int'(active[2])][$].window = 16'h1000;
     wait_cycles(10);
+
+    ready_pct = 100;
+    do @(posedge clk); while (!req_ready);
+    req_valid <= 1'b0;
+    @(posedge clk);
+    pending[int'(active[4])][$].ack = offered.ack + 32'd2000;
+    pending[int'(active[4])][$].window = 16'h2000;
     drain();
     check_accounts("full queue");
+    forget_departures();
+  endtask
+
+  // A data segment that leaves shortly before or after the cycle in which a
+  // request of its connection is taken. Before, the request was still with
+  // the requester and only the table of values sent knows the segment. Kind 0
+  // is an immediate ACK that takes the segment's values, kind 1 a delayed ACK
+  // below the segment and kind 2 an immediate ACK whose SACK block the
+  // segment reaches, both dropped.
+  task automatic test_sent_table();
+    ack_req_t  request;
+    conn_ref_t conn;
+    int        dropped_before;
+    int        frames_before;
+    $display("requests taken around a departure of their connection");
+    drain();
+    clear_accounts();
+    conn = '{gen: model[int'(active[7])].gen, id: active[7]};
+    for (int offset = -40; offset <= 3; offset++) begin
+      if (offset < -4 && offset != -40) continue;
+      for (int kind = 0; kind < 3; kind++) begin
+        forget_departures();
+        request = random_request(active[7], 0);
+        request.immediate = kind != 1;
+        request.sack_count = kind == 2 ? 2'd1 : 2'd0;
+        request.sack[0].left = request.ack + 32'd2000;
+        request.sack[0].right = request.ack + 32'd3000;
+        dropped_before = supersedes;
+        frames_before = frames;
+        fork
+          begin
+            wait_cycles(44);
+            req_valid <= 1'b1;
+            req <= request;
+            @(posedge clk);
+            if (!req_ready) fail("request not taken in its first cycle");
+            req_valid <= 1'b0;
+            @(posedge clk);
+          end
+          begin
+            wait_cycles(43 + offset);
+            depart(offset & 1, conn, request.ack + (kind == 2 ? 32'd2000 : 32'd1000), 16'h1000);
+          end
+        join
+        if (kind == 0) begin
+          pending[int'(active[7])][$].ack = request.ack + 32'd1000;
+          pending[int'(active[7])][$].window = 16'h1000;
+        end
+        drain();
+        if (kind != 0) pending[int'(active[7])].delete();
+        if (supersedes - dropped_before != int'(kind != 0) || frames - frames_before != int'(kind == 0))
+          fail($sformatf(
+               "departure %0d cycles from the request, kind %0d: %0d frames, %0d dropped",
+               offset,
+               kind,
+               frames - frames_before,
+               supersedes - dropped_before
+               ));
+      end
+    end
+
+    // A departure equal to the request changes nothing
+    forget_departures();
+    request = random_request(active[7], 0);
+    request.immediate = 0;
+    depart(0, conn, request.ack, request.window);
+    wait_cycles(5);
+    frames_before = frames;
+    send(request);
+    drain();
+    if (frames - frames_before != 1) fail("request equal to the values sent was not sent as it is");
+
+    // A template write forgets the values sent, also with the same generation
+    request = random_request(active[7], 0);
+    request.immediate = 0;
+    depart(1, conn, request.ack + 32'd5000, 16'h1000);
+    wait_cycles(5);
+    install(active[7], model[int'(active[7])]);
+    wait_cycles(2);
+    frames_before = frames;
+    send(request);
+    drain();
+    if (frames - frames_before != 1) fail("values sent before a template write were used");
+
+    // Values sent under the previous generation do not apply
+    request = random_request(active[7], 0);
+    request.immediate = 0;
+    depart(0, conn, request.ack + 32'd5000, 16'h1000);
+    wait_cycles(5);
+    begin
+      ack_template_t t = model[int'(active[7])];
+      t.gen = t.gen + 1'b1;
+      install(active[7], t);
+      wait_cycles(2);
+      depart(0, conn, request.ack + 32'd6000, 16'h1000);
+      request.conn.gen = t.gen;
+    end
+    wait_cycles(5);
+    frames_before = frames;
+    send(request);
+    drain();
+    if (frames - frames_before != 1) fail("values sent under the previous generation were used");
+    check_accounts("sent table");
+    forget_departures();
   endtask
 
   task automatic r_old_new(conn_id_t conn, gen_t gen);
@@ -1058,6 +1198,7 @@ module tb_ackgen #(
     test_back_to_back();
     test_order();
     test_in_flight();
+    test_sent_table();
 
     offer_pct = 70;
     ready_pct = 60;

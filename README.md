@@ -213,8 +213,9 @@ has no run line). `make synth` figures per unit are in doc/synth.rst. `flt_place
 101 minutes (469,022 cells, 309,440 µm², 896 register-file macros, setup slack -689 ps from the issuer's
 distance to its issue queue, `make synth-flt_place-100g`, RTL before the drain walker and ACK gate changes).
 With the connection state and the scheduler on single-port macros the 100G build counts 2,400 macros
-against 2,963 (doc/synth.rst, partly from earlier runs). `flt_conn` (with `flt_ooo`) fails setup by 321 ps
-on `grant_valid_i` to `timer_ready_o`. The present RTL of `flt_rtx`, `flt_frag`, `flt_axi`,
+against 2,963 (doc/synth.rst, partly from earlier runs), and the ACK generator's table of values sent adds 32
+more (doc/ackgen.rst). `flt_conn` (with `flt_ooo`) fails setup by 321 ps
+on `grant_valid_i` to `timer_ready_o`. The present RTL of `flt_ackgen`, `flt_rtx`, `flt_frag`, `flt_axi`,
 `flt_ctrl_cmd`, `flt_ctrl_regs`, `flt_egress`, `flt_tso`, `flt_rx_parse` and the 4 x 25G `flt_bufmgr` has
 not been through `make synth`.
 
@@ -243,9 +244,6 @@ Features not built or not complete:
   table.
 
 Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a listed run stops after 120 s):
-- `ackgen/full_queue_1`: a request that waits in the ACK generator's input register while its 16-entry
-  queue is full misses a data segment of its connection that leaves meanwhile, and its ACK leaves with the
-  older ACK number and window. Requests in placement's ACK queue behave the same way.
 - `toe/b100_rx_drain_rate`: 64-byte island drains at line rate still drop frames at the input FIFO after
   the drain walker was made faster (64 to 73 segments on each of five connections). Before that change the
   walker read one chain buffer about every 6 cycles and its walk queue held commits in the fill bursts, and

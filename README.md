@@ -225,7 +225,7 @@ the 4 x 25G build, with recovery slack 1,303 ps and removal 20 ps in both (`make
 register-file macros, setup slack -689 ps from the issuer's distance to its issue queue,
 `make synth-flt_place-100g`, RTL before the drain walker and ACK gate changes). From `make synth` runs alone,
 on the RTL that doc/synth.rst names for each unit, the 100G build has 2,830 macros and the 4 x 25G build
-3,002. `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. The present
+3,002, and the ACK generator's table of values sent adds 32 more (doc/ackgen.rst). `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. The present
 RTL of every unit but `flt_sched`, `flt_ooo` and `flt_lookup` has not been through `make synth`.
 
 ## Known issues
@@ -254,9 +254,6 @@ Features not built or not complete:
   table.
 
 Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a listed run stops after 120 s):
-- `ackgen/full_queue_1`: a request that waits in the ACK generator's input register while its 16-entry
-  queue is full misses a data segment of its connection that leaves meanwhile, and its ACK leaves with the
-  older ACK number and window. Requests in placement's ACK queue behave the same way.
 - `toe/b100_rx_drain_rate`: 64-byte island drains at line rate still drop frames at the input FIFO after
   the drain walker was made faster (64 to 73 segments on each of five connections). Before that change the
   walker read one chain buffer about every 6 cycles and its walk queue held commits in the fill bursts, and

@@ -63,6 +63,8 @@ module flt_ctrl_cmd
     output conn_id_t             send_conn_o,
     output send_ctx_t            send_o,
     input  logic                 send_done_i,        // segments decided before the write have left
+    input  logic                 sent_valid_i,       // a segment started, as the pipeline takes it
+    input  flt_tso_pkg::tso_sent_t sent_i,
     output logic                 send_resume_o,
     output seq_t                 send_resume_seq_o,  // snd_nxt after the resume
     // releasing bit of the audit, and the island walks it covers
@@ -514,6 +516,30 @@ module flt_ctrl_cmd
   assign hold_set_o   = state_q == ST_HOLD;
   assign hold_id_o    = conn_id_t'(number_q);
 
+  // SEGMENTS SENT DURING A RETRIEVE
+  // A segment that starts after the pipeline has taken the RETRIEVE is dropped there as stale, so its
+  // end is kept here until the write-back, which is after segmentation has drained.
+  logic sent_seen_q;
+  seq_t sent_end_q;
+  logic sent_match;
+  logic sent_ahead;
+
+  assign sent_match = sent_valid_i && sent_i.conn.id == conn_id && opcode_q == OpRetrieve &&
+      state_q inside {ST_CONN_WAIT, ST_RELEASE, ST_TEMPLATE, ST_SEND, ST_SEND_WAIT};
+  assign sent_ahead = !sent_seen_q || $signed(sent_i.seq_end - sent_end_q) > 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_seen_q <= 1'b0;
+      sent_end_q  <= '0;
+    end else if (state_q == ST_CONN) begin
+      sent_seen_q <= 1'b0;
+    end else if (sent_match && sent_ahead) begin
+      sent_seen_q <= 1'b1;
+      sent_end_q  <= sent_i.seq_end;
+    end
+  end
+
   // RETRIEVED STATE
   // verilator lint_off UNUSEDSIGNAL
   conn_state_t retrieved_q;  // bytes_acked and the reserved bits are not reported
@@ -544,7 +570,8 @@ module flt_ctrl_cmd
     // whose placement the remove cancelled.
     data[8*72+:32] = confirmed_q;
     data[8*76+:32] = retrieved_q.snd_una;
-    data[8*80+:32] = retrieved_q.snd_nxt;
+    data[8*80+:32] = sent_seen_q && $signed(sent_end_q - retrieved_q.snd_nxt) > 0 ? sent_end_q :
+        retrieved_q.snd_nxt;
     data[8*84+:32] = retrieved_q.snd_wnd;
     data[8*88+:8] = 8'(retrieved_q.snd_wscale);
     data[8*89+:8] = 8'(retrieved_q.rcv_wscale);
@@ -885,7 +912,7 @@ module flt_ctrl_cmd
   assign unused_inputs = ^{rd_rsp_i.last, wr_rsp_i.tag, conn_rsp_i.op, conn_rsp_i.id,
                            ctx_rsp_i.op, ctx_rsp_i.id, retrieved_q.spare, retrieved_q.last_ack,
                            retrieved_q.expected_word, retrieved_q.gen, retrieved_q.dupacks,
-                           retrieved_q.recover};
+                           retrieved_q.recover, sent_i.seq, sent_i.retransmit};
   // verilator lint_on UNUSEDSIGNAL
 
   // ASSERTIONS

@@ -1240,6 +1240,8 @@ module flt_toe
       .send_conn_o      (send_ctx_conn),
       .send_o           (send_ctx),
       .send_done_i      (send_ctx_done),
+      .sent_valid_i     (conn_sent_valid && conn_sent_ready),
+      .sent_i           (conn_sent),
       .send_resume_o    (send_resume),
       .send_resume_seq_o(send_resume_seq),
       .hold_valid_o     (hold_valid),

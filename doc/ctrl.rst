@@ -240,7 +240,10 @@ the block is left as the host wrote it.
      - confirmed sequence from ``PCTX_REMOVE``, as rcv_nxt
    * - 76 to 107
      - snd_una to ssthresh from the state ``flt_conn`` returned, wscales as
-       whole bytes
+       whole bytes. snd_nxt is the later of the returned value and the end of
+       the last segment of the connection that segmentation reported between
+       the pipeline command and the end of its drain, because such a record
+       reaches ``flt_conn`` after the uninstall and is dropped there as stale.
    * - 120
      - rcv_ring_log2
    * - 140 to 143

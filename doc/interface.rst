@@ -747,7 +747,8 @@ RETRIEVE writes bytes 72 to 107, 120, 140 to 147 and 192 to 199. The other bytes
 so IRS and ISS read back as installed, because the engine never needs them after INSTALL and does not keep
 them. The rcv_nxt written equals the confirmed receive sequence, so bytes that were not acknowledged are
 resent by the peer after the block is installed again. The snd_nxt written is the sequence number after the
-highest byte sent when the command reached the connection state, because grants not yet sent are cancelled.
+highest byte of every segment that started towards the MAC before the completion, because grants not yet sent
+are cancelled.
 
 Byte rings
 ~~~~~~~~~~

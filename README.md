@@ -132,7 +132,8 @@ write responses, reported in receive completions and acknowledged on the wire.
   exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments have
   left their MAC ports and its send-ring reads have returned, and a cancelled grant issues no further reads.
   Segmentation trims or skips granted bytes that a reported `snd_una` has passed, drops a segment acknowledged
-  whole, and reports every segment it starts (`tso_sent_t`). Grants are whole segments unless they reach the
+  whole, and reports every segment it starts (`tso_sent_t`). RETRIEVE writes back the end of the last
+  segment started, including those that start while segmentation drains. Grants are whole segments unless they reach the
   send tail (sender silly-window avoidance). A
   send-ring read error pauses its connection and writes a TX_ERROR receive completion. Per-connection
   counters 3 to 5 count segments sent, retransmissions and duplicate ACKs.
@@ -280,11 +281,11 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   ones and the peer's connection table is an array, which took a 2,000-frame `b100_rx_rate4096` from 318
   to 163 CPU seconds (without coverage counting); in CI the full run took 414. No run or check was
   shortened.
-- Coverage over the top-level runs (`make coverage-report` in CI): lines 98.0 %, branches 95.7 %, and 12
-  of 25 cover points hit, from the last full run, read before each unit was held to 90 % of lines and
-  branches. That run's per-unit figures were not kept, so whether every unit reaches 90 % is known only after
-  the next full run. `frag`, `ooo` and `top` are listed in `dv/known_failures.txt` for the cover points no run
-  reaches (`coverage/<unit>:points`), which waives nothing else. Constant functions that only elaboration runs are left out
+- Coverage over the top-level runs (`make coverage-report` in CI): lines 98.1 %, branches 95.8 %, and 12
+  of 25 cover points hit over 146 runs. Every unit reaches 90 % of lines and branches, the lowest being
+  `tso` at 92.7 % and `top` at 92.8 % of branches and `frag` at 93.9 % of lines. `frag`, `ooo` and `top` are
+  listed in `dv/known_failures.txt` for the cover points no run reaches (`coverage/<unit>:points`), which
+  waives nothing else. Constant functions that only elaboration runs are left out
   (`dv/coverage_exclusions.txt`).
 - Placement rolls back an in-order segment for lack of job room behind an island drain of more than about
   32 KB on one connection (doc/place.rst, Job room behind an island drain), and with host memory 70 % ready
@@ -307,11 +308,12 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   a cycle later. The scheduler takes no pick in a cycle that takes a wake or an answer (its tables are
   single-port), so a request leaves every 4 cycles while inputs arrive every other cycle. ACKs of new data
   and ACKs with SACK blocks still make one `flt_rtx` request each, which can hold the pipeline for a
-  connection sending segments below about 300 bytes at 100 Gb/s. A RETRIEVE writes back snd_nxt as the end
-  of the bytes sent when the connection pipeline took it, so a segment that segmentation had already decided
-  to send and that leaves after that is sent again after a new install. A delayed-ACK firing that finds
+  connection sending segments below about 300 bytes at 100 Gb/s. A delayed-ACK firing that finds
   placement's four-place firing queue full leaves its ACK to the sweep, and one that finds its ACK already
   released lets the connection's next delayed ACK leave as soon as it is confirmed.
+- `rtl/tso/flt_tso.sv` holds about 930 lines of logic, above the size at which the house style splits a
+  file. Placement's ACK gate keeps a fired bit per connection in 4,096 flops, and the ACK generator a valid
+  bit per connection of its table of values sent in another 4,096.
 - Per-connection counters rely on pipeline events and segment starts each coming at least two cycles apart
   (an assertion fires first). The top-level runs check counter 1 as the new in-order bytes only, as
   doc/ctrl.rst defines it.

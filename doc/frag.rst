@@ -667,11 +667,13 @@ Known limits
   never reach the host.
 - The descriptor table takes one request a cycle for every client, so
   64-byte fragments in random order stay below the wire rate
-  (``rx_shared_13``, 4.88 cycles a fragment). In ``b100_frag_rate`` with 16
-  pass-through slots, reassembly kept up with 64-byte fragments at line rate
-  without an input FIFO drop or a ``FRAG_DROP``, and the pass-through ring
-  recorded one in 4.32 cycles and dropped 285. The run has not been repeated
-  with 32 slots.
+  (``rx_shared_13``, 4.88 cycles a fragment). 64-byte fragments at line rate
+  on one port are not taken without loss at the top level. With 32
+  pass-through slots, ``b100_frag_rate`` sends 1,050 fragment frames at line
+  rate and records 998 of them, one every 4.15 cycles, with 52 counted in
+  ``PASS_DROP`` (``b4x25_frag_rate``: 1,008 recorded, one every 4.16 cycles,
+  42 dropped). Both runs were measured outside the 120 s limit of listed runs
+  (``make test-toe`` stops them).
 
 Verification
 ------------

@@ -266,21 +266,29 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   and the victim pauses and resumes, but one pool ends one buffer short of its start. Not traced.
 - `frag/rx_shared_13`, `toe/b100_frag_rate`, `toe/b4x25_frag_rate`: with the descriptor table shared as at
   the top level, random-order 64-byte fragments take 4.88 cycles against 3.58, because the table takes one
-  request a cycle and a hole-list fragment costs up to six. At the top level reassembly now keeps up on one
-  port (no FIFO or reassembly drop), but the pass-through ring recorded one frame in 4.32 cycles with 16
-  slots (792 of 1,050). The 32 slots now built and the four-port run have not been run at the top level. The
-  requirements give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
+  request a cycle and a hole-list fragment costs up to six. At the top level 64-byte fragments at line rate
+  on one port are not taken without loss: with 32 pass-through slots `b100_frag_rate` records 998 of 1,050
+  fragment frames, one every 4.15 cycles, and counts 52 in `PASS_DROP` (`b4x25_frag_rate`: 1,008 recorded,
+  42 dropped), measured outside the 120 s limit that stops both runs in `make test-toe`. The requirements
+  give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
+- `toe/b100_rx_dack_timer`, `toe/b4x25_rx_dack_timer`: the delayed-ACK timer's firing now releases the
+  ACK, but a lone 100-byte segment is acknowledged 509 cycles after its confirmation with `DACK_TICKS` 1 of
+  100 cycles (982 with 2 ticks in the four-port build), against the 232 and 332 that doc/interface.rst
+  allows. Not traced further.
+- `toe/b4x25_cmd_grant_abort`: after an ABORT during grants, segmentation reads the old send ring from its
+  base about 2,200 cycles after the completion, and old-generation segments go on the wire after it. The
+  same run with RETRIEVE passes. Not traced.
+- `toe/b100_tx_reuse`, `toe/b4x25_tx_reuse`: with the peer holding its ACK until the timeout, the engine
+  counts 13 retransmissions against the model's 7 and 12, RETRIEVE writes a cwnd below the model's, and
+  segments dropped because their bytes were acknowledged while queued leave gaps in the IP IDs, which the
+  bench checks although doc/interface.rst gives no IP ID rule. Not traced.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 
 Weaknesses found by review or by reasoning, not yet covered by a failing test:
-- `.ci/run` on a clean clone took 44.7 minutes on the 8-core machine (274 CPU minutes), against the aim of
-  half an hour. The top-level bench takes most of it: its runs 92 CPU minutes and its two builds, which
-  always count coverage, 42. The test stage ends after about 35 minutes, and the mutant row of the
-  top-level bench then builds that bench a third time. Objects at -O0 are now linked after the optimized
-  ones and the peer's connection table is an array, which took a 2,000-frame `b100_rx_rate4096` from 318
-  to 163 CPU seconds (without coverage counting); in CI the full run took 414. No run or check was
-  shortened.
+- `.ci/run` on a clean clone took 33 minutes on the 8-core machine, against the aim of half an hour. The
+  top-level bench takes most of it, and the test stage's runs and builds took 86 CPU minutes. No run or
+  check was shortened.
 - Coverage over the top-level runs (`make coverage-report` in CI): lines 98.1 %, branches 95.8 %, and 12
   of 25 cover points hit over 146 runs. Every unit reaches 90 % of lines and branches, the lowest being
   `tso` at 92.7 % and `top` at 92.8 % of branches and `frag` at 93.9 % of lines. `frag`, `ooo` and `top` are

@@ -171,6 +171,7 @@
 
   // Fresh install of the planned block, with the first part of the send stream behind it
   task automatic cmd_install_fresh(int unsigned number, longint first_bytes);
+    cmd_closed = 1'b0;
     install(number);
     cmd_posted = 0;
     if (first_bytes != 0) begin

@@ -275,9 +275,6 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   ACK, but a lone 100-byte segment is acknowledged 509 cycles after its confirmation with `DACK_TICKS` 1 of
   100 cycles (982 with 2 ticks in the four-port build), against the 232 and 332 that doc/interface.rst
   allows. Not traced further.
-- `toe/b4x25_cmd_grant_abort`: after an ABORT during grants, segmentation reads the old send ring from its
-  base about 2,200 cycles after the completion, and old-generation segments go on the wire after it. The
-  same run with RETRIEVE passes. Not traced.
 - `toe/b100_tx_reuse`, `toe/b4x25_tx_reuse`: with the peer holding its ACK until the timeout, the engine
   counts 13 retransmissions against the model's 7 and 12, RETRIEVE writes a cwnd below the model's, and
   segments dropped because their bytes were acknowledged while queued leave gaps in the IP IDs, which the
@@ -320,8 +317,9 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   placement's four-place firing queue full leaves its ACK to the sweep, and one that finds its ACK already
   released lets the connection's next delayed ACK leave as soon as it is confirmed.
 - `rtl/tso/flt_tso.sv` holds about 930 lines of logic, above the size at which the house style splits a
-  file. Placement's ACK gate keeps a fired bit per connection in 4,096 flops, and the ACK generator a valid
-  bit per connection of its table of values sent in another 4,096.
+  file. Placement's ACK gate keeps a fired bit per connection in 4,096 flops, the ACK generator a valid bit
+  per connection of its table of values sent, and each segmentation path a known bit per connection of its
+  snd_una table, 4,096 flops each, beside the paused and armed bits that segmentation already kept.
 - Per-connection counters rely on pipeline events and segment starts each coming at least two cycles apart
   (an assertion fires first). The top-level runs check counter 1 as the new in-order bytes only, as
   doc/ctrl.rst defines it.

@@ -87,20 +87,16 @@ module flt_tso_emit #(
   typedef logic [SegSlotBits-1:0] slot_t;
   typedef logic [BufBeatBits-1:0] buf_index_t;
 
-  function automatic logic [15:0] fold_invert(logic [AccBits-1:0] sum);
-    logic [16:0] plain;
-    logic [15:0] plus_one;
-    plain    = {1'b0, sum[15:0]} + 17'(sum[AccBits-1:16]);
-    plus_one = sum[15:0] + 16'(sum[AccBits-1:16]) + 16'd1;
-    return ~(plain[16] ? plus_one : plain[15:0]);
-  endfunction
-
   function automatic logic [15:0] fold(logic [AccBits-1:0] sum);
     logic [16:0] plain;
     logic [15:0] plus_one;
     plain    = {1'b0, sum[15:0]} + 17'(sum[AccBits-1:16]);
     plus_one = sum[15:0] + 16'(sum[AccBits-1:16]) + 16'd1;
     return plain[16] ? plus_one : plain[15:0];
+  endfunction
+
+  function automatic logic [15:0] fold_invert(logic [AccBits-1:0] sum);
+    return ~fold(sum);
   endfunction
 
   // Stores a network-order field at a byte offset of a wire-order header

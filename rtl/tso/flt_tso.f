@@ -3,6 +3,7 @@ rtl/tso/flt_tso_hdr.sv
 rtl/tso/flt_tso_issue.sv
 rtl/tso/flt_tso_land.sv
 rtl/tso/flt_tso_emit.sv
+rtl/tso/flt_tso_drain.sv
 rtl/tso/flt_tso.sv
 rtl/tso/flt_tso_pair.sv
 rtl/tso/flt_tso_pass.sv

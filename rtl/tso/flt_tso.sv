@@ -105,17 +105,7 @@ module flt_tso #(
 
   localparam int unsigned GrantCountBits = GrantSlotBits + 1;
   localparam int unsigned HdrPipe = 4;
-  // Frame counts are compared by sign. A port can send many frames past the
-  // mark of a write that waits for its reads, so they are far wider than the
-  // frames open at one port.
-  localparam int unsigned FrameCountBits = 16;
-  // Reads carry the number of the write they precede, modulo four, in the
-  // spare bits of their tag. Three waiting writes and the reads after them
-  // use four numbers at most.
-  localparam int unsigned DrainDepth = 4;
-  localparam int unsigned DrainWrites = 3;
   localparam int unsigned EpochBits = AxiTagBits - SegSlotBits - BufBeatBits;
-  localparam int unsigned BurstCountBits = 6;  // up to 32 reads in flight
   localparam int unsigned StartDepth = 8;  // frames decided and not yet started
 
   typedef logic [SegSlotBits-1:0] slot_t;
@@ -157,11 +147,8 @@ module flt_tso #(
   conn_id_t                      pause_conn;
   seq_t                          resume_data;
   logic                          release_pause;
-  logic                          drain_ready;
-  logic     [               2:0] drain_count;
 
-  assign ctx_wr_ready_o = drain_ready && drain_count < 3'(DrainWrites);
-  assign ctx_write      = ctx_wr_valid_i && ctx_wr_ready_o;
+  assign ctx_write = ctx_wr_valid_i && ctx_wr_ready_o;
 
   flt_ram_1r1w #(
       .DEPTH(CFG.conn_count),
@@ -816,121 +803,46 @@ module flt_tso #(
   end
 
   // CONTEXT WRITE DRAIN
-  // The frames of one MAC port leave it in decision order, so a write is done
-  // once every port has sent as many frames as had been decided for it up to
-  // the write's cycle. Ports drain at their own rates, so each has its own
-  // count. Segments decided later see the cancel and are dropped. The write
-  // also waits for every read taken up to its cycle, because later reads of
-  // its grants are not issued. Reads return in any order, so they are counted
-  // by the write they precede.
-  localparam int unsigned Ports = CFG.num_ports;
-
-  typedef logic [Ports-1:0][FrameCountBits-1:0] frame_counts_t;
-
-  typedef struct packed {
-    conn_id_t             conn;
-    frame_counts_t        mark;
-    logic [EpochBits-1:0] epoch;
-  } drain_t;
-
-  // Reads in flight by write number
-  logic     [     EpochBits-1:0]                     epoch_q;
-  logic     [(1<<EpochBits)-1:0][BurstCountBits-1:0] bursts_q;
-  logic                                              read_taken;
-  logic                                              read_done;
-  tso_tag_t                                          request_tag;
+  // Segments decided after a write see its cancel and are dropped, and later
+  // reads of its grants are not issued. The write is done once the frames
+  // decided before it have left their MAC ports and the reads taken before it
+  // have returned.
+  logic     [EpochBits-1:0] epoch;
+  tso_tag_t                 request_tag;
   // Only the number of the response tag is used here
   // verilator lint_off UNUSEDSIGNAL
-  tso_tag_t                                          response_tag;
+  tso_tag_t                 response_tag;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     request_tag       = tso_tag_t'(issue_req.tag);
-    request_tag.spare = epoch_q;
+    request_tag.spare = epoch;
     rd_req_o          = issue_req;
     rd_req_o.tag      = request_tag;
   end
 
   assign response_tag = tso_tag_t'(rd_rsp_i.tag);
-  assign read_taken   = rd_req_valid_o && rd_req_ready_i;
-  assign read_done    = rd_rsp_valid_i && rd_rsp_i.last;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q  <= '0;
-      bursts_q <= '0;
-    end else begin
-      if (ctx_write) epoch_q <= epoch_q + 1'b1;
-      for (int unsigned e = 0; e < (1 << EpochBits); e++) begin
-        bursts_q[e] <= bursts_q[e] + BurstCountBits'(read_taken && epoch_q == EpochBits'(e))
-                       - BurstCountBits'(read_done && response_tag.spare == EpochBits'(e));
-      end
-    end
-  end
-
-  // Frames decided and left per port
-  port_t                     grant_port_q [GrantSlots];
-  port_t                     decided_port;
-  frame_counts_t             decided_q;
-  frame_counts_t             decided_next;
-  frame_counts_t             left_q;
-  logic          [Ports-1:0] port_reached;
-  logic                      reads_done;
-  logic                      drain_valid;
-  logic                      drain_pop;
-  drain_t                    drain_in;
-  drain_t                    drain_head;
-
-  always_ff @(posedge clk_i) begin
-    if (hdr_valid) grant_port_q[hdr_slot_q[HdrPipe-1]] <= hdr.port;
-  end
-
-  assign decided_port = Ports == 1 ? '0 : grant_port_q[hdr_rd_addr];
-
-  always_comb begin
-    for (int unsigned p = 0; p < Ports; p++) begin
-      logic [FrameCountBits-1:0] ahead;
-      decided_next[p] = decided_q[p] + FrameCountBits'(hdr_rd_en && decided_port == port_t'(p));
-      ahead = left_q[p] - drain_head.mark[p];
-      port_reached[p] = !ahead[FrameCountBits-1];
-    end
-  end
-
-  assign reads_done = bursts_q[drain_head.epoch] == '0;
-  assign drain_in   = '{conn: ctx_wr_conn_i, mark: decided_next, epoch: epoch_q};
-  assign drain_pop  = drain_valid && &port_reached && reads_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      decided_q  <= '0;
-      left_q     <= '0;
-      ctx_done_o <= 1'b0;
-    end else begin
-      decided_q <= decided_next;
-      for (int unsigned p = 0; p < Ports; p++) begin
-        left_q[p] <= left_q[p] + FrameCountBits'(port_left_i[p]);
-      end
-      ctx_done_o <= drain_pop;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (drain_pop) ctx_done_conn_o <= drain_head.conn;
-  end
-
-  flt_fifo #(
-      .T    (drain_t),
-      .DEPTH(DrainDepth)
-  ) u_drains (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ctx_write),
-      .in_ready_o (drain_ready),
-      .in_data_i  (drain_in),
-      .out_valid_o(drain_valid),
-      .out_ready_i(drain_pop),
-      .out_data_o (drain_head),
-      .count_o    (drain_count)
+  flt_tso_drain #(
+      .CFG(CFG)
+  ) u_drain (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_ready_o (ctx_wr_ready_o),
+      .write_i       (ctx_write),
+      .write_conn_i  (ctx_wr_conn_i),
+      .done_o        (ctx_done_o),
+      .done_conn_o   (ctx_done_conn_o),
+      .port_valid_i  (hdr_valid),
+      .port_grant_i  (hdr_slot_q[HdrPipe-1]),
+      .port_i        (hdr.port),
+      .decide_i      (hdr_rd_en),
+      .decide_grant_i(hdr_rd_addr),
+      .port_left_i   (port_left_i),
+      .epoch_o       (epoch),
+      .read_taken_i  (rd_req_valid_o && rd_req_ready_i),
+      .read_done_i   (rd_rsp_valid_i && rd_rsp_i.last),
+      .read_epoch_i  (response_tag.spare)
   );
 
 `ifndef SYNTHESIS
@@ -975,11 +887,6 @@ module flt_tso #(
     (grant_valid_i |-> 32'(grant_i.conn.id) < CFG.conn_count)
     and (ctx_wr_valid_i |-> 32'(ctx_wr_conn_i) < CFG.conn_count));
 
-  burst_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(read_done && bursts_q[response_tag.spare] == '0)
-    && !(read_taken && bursts_q[epoch_q] == '1));
-
   start_record_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (hdr_rd_en |-> start_room) and (frame_first |-> start_valid));
@@ -987,12 +894,6 @@ module flt_tso #(
   first_offer_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o);
-
-  for (genvar p = 0; p < Ports; p++) begin : g_port_checks
-    frames_open_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      FrameCountBits'(decided_q[p] - left_q[p]) < FrameCountBits'(1 << (FrameCountBits - 1)));
-  end
 
   resume_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

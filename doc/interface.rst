@@ -758,8 +758,10 @@ byte s of the receive direction is placed at offset (s - IRS - 1) mod size, and 
 direction is read from offset (s - ISS - 1) mod size. The engine writes only receive-ring bytes between
 the host's credit and the credit plus the ring size, and advertises that free space as its window, scaled.
 The host writes send data and then the connection's ``SEND_TAIL``. Send-ring bytes below snd_una, reported
-in receive completions, may be reused. A segment that the engine had started to read before the report can
-still read and send such bytes, which the peer discards as already received. The engine reads the send ring in whole 32-byte beats, so it may read up to 31
+in receive completions, may be reused. After the report the engine reads no 32-byte beat of the send ring
+that lies wholly below that snd_una, and sends no byte below it that a read requested after the report
+brought in. A segment whose bytes at snd_una were all requested before the report is still sent whole, and
+the peer discards its bytes below snd_una as already received. The engine reads the send ring in whole 32-byte beats, so it may read up to 31
 bytes before the first and after the last byte it sends, always inside the ring, and ignores them.
 
 Command completion

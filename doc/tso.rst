@@ -40,6 +40,9 @@ The file list is ``rtl/tso/flt_tso.f``:
      - writes read data into the buffer and sums each segment's payload
    * - ``flt_tso_emit``
      - decides each segment, patches its header and streams the frame
+   * - ``flt_tso_drain``
+     - completes each context write once the frames decided and the reads
+       taken before it are gone (see `Context writes`_)
    * - ``flt_tso_pair``
      - the new-data and retransmission paths, with the shared template port,
        error port and context writes
@@ -325,15 +328,39 @@ of its connection. We use the value as follows:
   is read.
 * Before a burst is issued, the walker compares ``snd_una`` with the end of
   the last segment cut. When ``snd_una`` is at or past it, every segment the
-  burst touches is acknowledged, so the burst is not read. A request not yet
-  taken is withdrawn in that case. ``flt_axi`` keeps no state for a request
-  before it takes it, so this is safe.
+  burst touches is acknowledged, so the burst is not read.
+* When ``snd_una`` lies past the first beat of the burst, the burst is cut
+  short at the beat that holds ``snd_una`` and is not read.
+* When ``snd_una`` lies at or past the first byte of the burst, the segment
+  that holds ``snd_una`` is trimmed before the burst is issued, unless
+  ``snd_una`` is its first byte already. The trim sets the segment's
+  sequence number to ``snd_una``, shortens it to match and moves its first
+  byte sent to the lane of ``snd_una``. The segment keeps its index, so its
+  IP ID does not change, and it keeps its buffer beats.
 * Emission drops a segment that ``snd_una`` has passed whole when it is
   decided, which is two cycles after the report at the earliest.
 
-The beats of a burst that is not read go to the landing as zeros, in cycles
-without read data, so its segments complete and are dropped in slot order. A
-report reaches the walker's check three cycles after it arrives.
+The rule is therefore that no burst whose first beat lies wholly below the
+known ``snd_una`` is read, and no segment sends a byte below it that a read
+issued after the report brought in. A segment whose bytes at ``snd_una`` were all
+requested before the report is sent as it was read.
+
+A request not yet taken is withdrawn when its burst is no longer to be read,
+or when ``snd_una`` moves into it, and the burst is then checked again.
+``flt_axi`` keeps no state for a request before it takes it, so this is
+safe. The beats of a burst that is not read go to the landing as zeros, in
+cycles without read data, so its segments complete and are dropped or sent
+in slot order. A trim is requested in the cycle after the check and written
+into the segment table one cycle later, and the burst's request follows it.
+A report reaches the check that passes every segment three cycles after it
+arrives, and the checks inside the burst four cycles after it arrives.
+
+The payload sum of a trimmed segment can already hold bytes below the new
+first byte, from beats that landed before the trim. Its accumulator
+therefore starts again with the first beat at or past that byte to land,
+which is always read after the trim, and masks the lanes below it. The
+landing keeps counting every beat of the segment as cut, so the segment is
+ready only once the beats read before the trim have returned too.
 
 Segments sent
 -------------
@@ -370,7 +397,9 @@ next is freed with the second.
 
 A segment is cut when the reads reach it, and gets one of 16 segment slots.
 The slot holds the segment's sequence number, length, index in the grant,
-first and last flags, buffer position and the first beat it no longer needs.
+first and last flags, buffer position, the beat and lane of its first byte
+sent (its first byte unless it was trimmed, see `Acknowledged bytes`_) and
+the first beat it no longer needs.
 Segments are cut, decided and freed in slot order, so frames leave in the
 order of their grants.
 
@@ -696,8 +725,8 @@ Where requests meet
    * - ``snd_una`` report and a grant of the same connection in intake
      - The report is forwarded to the grant.
    * - ``snd_una`` report and a waiting read request of the connection
-     - The request is withdrawn when the report passes every segment cut,
-       unless ``flt_axi`` takes it first.
+     - The request is withdrawn when the report passes its first byte,
+       unless ``flt_axi`` takes it first, and its burst is checked again.
    * - template read
      - The response must come exactly two cycles after the read is taken.
        This is asserted.
@@ -789,8 +818,8 @@ Reset
 Reset clears the grant queue, intake, the walker, the slots, the paused and
 resumed bitmaps, the known bits of ``snd_una``, the cancel bits, the record
 queues, the write-done queue, the accumulators'
-control and the output queue, so grants, reads in flight and frames in flight
-are lost, and a partly sent frame ends without its last beat. The egress,
+control with their restart flags and the output queue, so grants, reads in
+flight and frames in flight are lost, and a partly sent frame ends without its last beat. The egress,
 ``flt_axi`` and the memory must be reset with the unit. The context RAM,
 resume sequences, ``snd_una`` RAM, header table and buffer are not reset, so every connection must be installed again. ``grant_ready_o``,
 ``ctx_wr_ready_o`` and every valid output are low during reset and in the
@@ -807,7 +836,9 @@ inside its segments and both segments live, no beat counted twice or after
 its segment is complete, room in the output and error queues, stable and
 gap-free output frames with exact ``first``, ``last`` and ``bytes``, legal
 grants and contexts (length, MSS, ring size, connection range), fewer than
-512 frames of one port between decision and leaving the MAC, resumes in range
+512 frames of one port between decision and leaving the MAC, resumes in range,
+a burst cut short at ``snd_una`` only below it, a trim only of a live
+segment that is not yet complete and never in the cycle of a segment write,
 and no ready or valid in reset. ``flt_tso_pair`` adds stable template reads and error records
 while they wait, a template answer only for a read taken two cycles before,
 write-done reports of one write that match between the two paths and no
@@ -830,7 +861,9 @@ their TPID, checks the IP length against the frame, sums the IPv4 header and
 the TCP segment with its pseudo-header over the received bytes (both must sum
 to 0xFFFF), and identifies the connection by its port. The frame must be the
 next expected segment of that connection: sequence number continuous, payload
-equal to the MSS except on the last segment of a grant, PSH exactly there.
+equal to the MSS except on the last segment of a grant, PSH exactly there. A
+segment that a reported ``snd_una`` entered may instead start at that
+``snd_una`` and end where it ends, with the IP ID it has when sent whole.
 It is then compared byte for byte with a frame that the testbench builds from
 the template, the grant and the memory contents, with both checksums computed
 by full summing (``flt_ref_pkg``). Every expected segment must arrive, on the
@@ -845,9 +878,12 @@ the memory model. Each phase checks that every context write has had its
 Every frame started on either output must be followed by its record on
 ``seg_sent_*`` (connection, generation, sequence range and path), in
 first-beat order, with ready at 70 percent (20 in the random phase). After a
-``snd_una`` report, no burst whose every byte lies below it may be taken
+``snd_una`` report, no burst whose first beat lies wholly below it may be taken
 eight cycles or more after the report, and no segment that it passes whole
-may start more than 600 cycles after it.
+may start more than 600 cycles after it. In the phase that sets it, the
+memory model stands in for a host that writes the 64 KiB below each reported
+``snd_una`` again: a read taken eight cycles or more after the report returns
+other bytes there, so any of them in a frame fails the byte compare.
 
 .. list-table::
    :header-rows: 1
@@ -907,6 +943,14 @@ may start more than 600 cycles after it.
        connections are in the unit
      - no frame of the first grant, the second sent from the report, the
        read and frame rules above
+   * - acked inside
+     - eight grants of 35,680 bytes at MSS 8,920 (IPv6) and eight of 14,600
+       at MSS 1,460 (IPv4 with a tag), then 50 reports, each 1,000 bytes
+       behind to 2,000 bytes ahead of the last read of its connection and
+       inside the grant being read, with the host writing the ring again
+       below each; latency 533 to 733 cycles, AR ready 60 percent
+     - the read and frame rules above, and at least one segment sent from
+       a report inside it
    * - cancel reads
      - a new generation on each path while 64 KiB grants of MSS 8,920 and
        1,460 are reading
@@ -972,8 +1016,8 @@ All nine runs pass.
      - phases and result
    * - seed1, seed2
      - full
-     - every phase above; about 2,500 frames, 4.7 MB of payload, 10,000
-       bursts, 2,400 ACK returns
+     - every phase above; about 2,600 frames, 4.9 MB of payload, 10,900
+       bursts, 2,500 ACK returns
    * - seed3
      - 1/16
      - every phase above
@@ -1011,13 +1055,13 @@ All nine runs pass.
      - reads in flight
    * - IPv4, timestamps, MSS 1,460, 16 grants of 64 KiB
      - 720
-     - 120.5 Gb/s
-     - 128.0 Gb/s
+     - 118.6 Gb/s
+     - 125.9 Gb/s
      - 32
    * - IPv6, two tags, timestamps, MSS 8,920, 12 grants of 64 KiB
      - 96
-     - 117.1 Gb/s
-     - 118.8 Gb/s
+     - 116.1 Gb/s
+     - 117.7 Gb/s
      - 32
 
 Rates are counted from the first beat of the first frame to the last beat of
@@ -1177,10 +1221,6 @@ Limits
   connection whose reads return late holds up the segments granted after it.
 * The paused and resumed bitmaps are ``CFG.conn_count`` flops each, in each
   of the two instances, and the context RAM is held twice.
-* A segment cut before a report that still has bytes at or above the new
-  ``snd_una`` is read and sent whole, with its bytes below ``snd_una``. A
-  burst that also holds such bytes is read, and so is the beat that holds
-  ``snd_una``. The peer drops those bytes as already received.
 * The known bits of ``snd_una`` are ``CFG.conn_count`` flops in each
   instance, and the ``snd_una`` RAM is held twice.
 

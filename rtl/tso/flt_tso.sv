@@ -527,15 +527,11 @@ module flt_tso #(
   logic                      sent_slot_valid;
   slot_t                     sent_slot;
 
-  always_ff @(posedge clk_i) begin
-    if (seg_write) seg_q[seg_write_slot] <= seg_write_data;
-  end
-
   // A segment counts as acknowledged once snd_una is at or past its end.
   // The flag is cleared when the slot is written and valid from the next
   // cycle, long before the segment's beats have landed.
-  seq_t [SegSlots-1:0] seg_end_q;
-  logic [SegSlots-1:0] seg_acked_q;
+  seq_t       [SegSlots-1:0] seg_end_q;
+  logic       [SegSlots-1:0] seg_acked_q;
 
   always_ff @(posedge clk_i) begin
     if (seg_write) seg_end_q[seg_write_slot] <= seg_write_data.seq + 32'(seg_write_data.length);
@@ -552,6 +548,50 @@ module flt_tso #(
               slot_una_q[seg_q[s].grant], seg_end_q[s]
           );
       end
+    end
+  end
+
+  // FRONT TRIMS
+  // A trim moves the start of a segment that snd_una has entered up to
+  // snd_una, before the burst that reads the bytes there is issued. The
+  // segment keeps its buffer beats, so the landing still counts them all.
+  logic  front_request;
+  slot_t front_request_slot;
+  seq_t  front_request_seq;
+  seq_t  front_gap;
+  seq_t  front_left;
+  logic  front_pending_q;
+  slot_t front_slot_q;
+  seq_t  front_seq_q;
+  seq_t  front_gap_q;  // snd_una minus the segment's first byte sent
+  seq_t  front_left_q;  // the segment's end minus snd_una
+  logic  front_trim;
+
+  assign front_gap  = front_request_seq - seg_q[front_request_slot].seq;
+  assign front_left = seg_end_q[front_request_slot] - front_request_seq;
+  assign front_trim = front_pending_q && $signed(front_gap_q) > 0 && $signed(front_left_q) > 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) front_pending_q <= 1'b0;
+    else front_pending_q <= front_request && seg_valid_q[front_request_slot];
+  end
+
+  always_ff @(posedge clk_i) begin
+    front_slot_q <= front_request_slot;
+    front_seq_q  <= front_request_seq;
+    front_gap_q  <= front_gap;
+    front_left_q <= front_left;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_write) begin
+      seg_q[seg_write_slot] <= seg_write_data;
+    end else if (front_trim) begin
+      seg_q[front_slot_q].seq <= front_seq_q;
+      seg_q[front_slot_q].length <= SegLenBits'(front_left_q);
+      {seg_q[front_slot_q].skip_beats, seg_q[front_slot_q].send_lane}
+          <= {seg_q[front_slot_q].skip_beats, seg_q[front_slot_q].send_lane}
+             + (SegBeatBits + 5)'(front_gap_q);
     end
   end
 
@@ -613,6 +653,9 @@ module flt_tso #(
       .seg_valid_o   (seg_write),
       .seg_slot_o    (seg_write_slot),
       .seg_o         (seg_write_data),
+      .trim_valid_o  (front_request),
+      .trim_slot_o   (front_request_slot),
+      .trim_seq_o    (front_request_seq),
       .retire_i      (retire),
       .retire_beats_i(retire_beats),
       .rd_req_valid_o(rd_req_valid_o),
@@ -648,6 +691,8 @@ module flt_tso #(
       .seg_i         (seg_q),
       .alloc_i       (seg_write),
       .alloc_slot_i  (seg_write_slot),
+      .trim_i        (front_trim),
+      .trim_slot_i   (front_slot_q),
       .buf_wr_en_o   (buf_wr_en),
       .buf_wr_addr_o (buf_wr_addr),
       .buf_wr_data_o (buf_wr_data),
@@ -869,6 +914,9 @@ module flt_tso #(
   template_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     intake_q == IN_TEMPLATE |-> tpl_rd_rsp_valid_i);
+
+  trim_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(front_trim && seg_write));
 
   retire_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> seg_valid_q[retire_slot_q]);

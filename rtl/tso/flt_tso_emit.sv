@@ -186,7 +186,7 @@ module flt_tso_emit #(
       p1_slot_q    <= prep_slot_q;
       p1_payload_q <= head_status.sum;
       // An odd first lane puts every payload byte in the other half of its word
-      p1_swap_q    <= head.start_lane[0];
+      p1_swap_q    <= head.send_lane[0];
     end
   end
 
@@ -418,7 +418,7 @@ module flt_tso_emit #(
   frame_t prepared_q_data;
   logic [6:0] delta;
 
-  assign delta = p4_hdr_q.length - 7'(p4_seg_q.start_lane);
+  assign delta = p4_hdr_q.length - 7'(p4_seg_q.send_lane);
 
   always_comb begin
     prepared_d              = '0;
@@ -428,8 +428,8 @@ module flt_tso_emit #(
     prepared_d.last_bytes   = p4_total_q[4:0] == 5'd0 ? 6'd32 : 6'(p4_total_q[4:0]);
     prepared_d.shift        = delta[6:5];
     prepared_d.lane_shift   = delta[4:0];
-    prepared_d.buf_start    = p4_seg_q.buf_start;
-    prepared_d.buf_beats_m1 = p4_seg_q.beats_m1;
+    prepared_d.buf_start    = p4_seg_q.buf_start + buf_index_t'(p4_seg_q.skip_beats);
+    prepared_d.buf_beats_m1 = p4_seg_q.beats_m1 - p4_seg_q.skip_beats;
     prepared_d.port         = p4_hdr_q.port;
     prepared_d.slot         = p4_slot_q;
   end

@@ -26,6 +26,11 @@ module flt_tso_issue #(
     output logic                  [flt_tso_pkg::SegSlotBits-1:0] seg_slot_o,
     output flt_tso_pkg::tso_seg_t                                seg_o,
 
+    // FRONT TRIM OF A SEGMENT THAT SND_UNA HAS ENTERED
+    output logic                                         trim_valid_o,
+    output logic          [flt_tso_pkg::SegSlotBits-1:0] trim_slot_o,
+    output flt_pkg::seq_t                                trim_seq_o,
+
     // RETIREMENT
     input logic                                retire_i,       // one segment slot freed
     input logic [flt_tso_pkg::BufBeatBits-1:0] retire_beats_i, // buffer beats freed with it
@@ -66,7 +71,10 @@ module flt_tso_issue #(
     ST_SEG_SIZE,
     ST_SEG_WRITE,
     ST_ISSUE,
-    ST_VOID
+    ST_VOID,
+    ST_CAP,
+    ST_TRIM,
+    ST_TRIM_WAIT
   } state_e;
 
   state_e state_q;
@@ -85,6 +93,7 @@ module flt_tso_issue #(
   offset_t end_q;  // aligned grant offset after the last byte
   beat_index_t total_beats_q;
   buf_index_t grant_base_q;  // buffer beat of aligned offset 0
+  seq_t base_seq_q;  // sequence number at aligned offset 0
 
   // SEGMENT CUTTING
   logic [GrantLenBits-1:0] remaining_q;  // bytes not yet in a segment
@@ -98,6 +107,7 @@ module flt_tso_issue #(
   logic seg_last_q;
   offset_t seg_end_q;  // aligned offset of the segment's last byte
   seq_t seg_next_seq_q;  // sequence after the segment being cut
+  seq_t tag_seq_q;  // first sequence number of the newest segment cut
   slot_t alloc_slot_q;
   logic [SlotCountBits-1:0] slots_used_q;
 
@@ -125,6 +135,15 @@ module flt_tso_issue #(
   logic request_q;
   logic passed_q;  // snd_una is at or past the end of every segment cut
   logic skip;
+  logic una_enter_q;  // snd_una is at or past the first byte of the burst
+  logic una_clear_q;  // and past its first beat
+  logic una_tag_q;  // and inside or past the tag segment
+  seq_t una_mark_q;  // the snd_una of those three flags
+  logic una_step_q;  // una_mark_q changed in this cycle
+  beat_index_t una_beats_q;  // beats of the burst below snd_una
+  logic [4:0] cap_beats;
+  logic trimmed_q;  // the burst waiting to be issued was trimmed for una_mark_q
+  logic resize;
 
   assign covered = seg_covered_q >= burst_end_q;
   assign has_room = buf_used_q <= room_limit_q;
@@ -148,8 +167,14 @@ module flt_tso_issue #(
   logic burst_done;
   logic [3:0] void_beat_q;
 
+  // A burst that snd_una has entered since it was checked is checked again
+  // before it is read: its beats below snd_una turn void, and the segment
+  // that holds snd_una is trimmed first.
+  assign resize = una_clear_q || una_enter_q && !(trimmed_q && !una_step_q);
+  assign cap_beats = una_beats_q < beat_index_t'(burst_beats_q) ? 5'(una_beats_q) : burst_beats_q;
+
   assign in_ready_o = state_q == ST_IDLE;
-  assign rd_req_valid_o = request_q && !skip;
+  assign rd_req_valid_o = request_q && !skip && !resize;
   assign issue_fire = rd_req_valid_o && rd_req_ready_i;
   assign seg_fire = state_q == ST_SEG_WRITE;
   assign void_valid_o = state_q == ST_VOID;
@@ -159,13 +184,19 @@ module flt_tso_issue #(
   // Void beats land before the burst is done, so the buffer counts them from
   // the start, as it counts a read from its request
   assign void_enter = skip && (state_q == ST_ISSUE
-                               || state_q == ST_CHECK && (covered || seg_done_q) && has_room);
+                               || state_q == ST_CHECK && (covered || seg_done_q) && has_room)
+                      || state_q == ST_CAP;
+
+  logic [4:0] enter_beats;
+
+  assign enter_beats = state_q == ST_CAP ? cap_beats : burst_beats_q;
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= ST_IDLE;
       request_q    <= 1'b0;
+      trimmed_q    <= 1'b0;
       void_beat_q  <= '0;
       alloc_slot_q <= '0;
       slots_used_q <= '0;
@@ -184,19 +215,37 @@ module flt_tso_issue #(
           end else if (has_room) begin
             if (skip) begin
               state_q <= ST_VOID;
+            end else if (una_clear_q) begin
+              state_q <= ST_CAP;
+            end else if (una_enter_q) begin
+              state_q <= ST_TRIM;
             end else begin
               state_q   <= ST_ISSUE;
               request_q <= 1'b1;
+              trimmed_q <= 1'b0;
             end
           end
         end
         ST_SEG_SIZE:  state_q <= ST_SEG_WRITE;
         ST_SEG_WRITE: state_q <= ST_CHECK;
-        // A request not yet taken is withdrawn when its burst turns void
+        ST_CAP:       state_q <= ST_VOID;
+        // The segment table takes the trim in the next cycle, before any
+        // beat of the burst can land
+        ST_TRIM:      state_q <= ST_TRIM_WAIT;
+        ST_TRIM_WAIT: begin
+          state_q   <= ST_ISSUE;
+          request_q <= 1'b1;
+          trimmed_q <= !una_step_q;
+        end
+        // A request not yet taken is withdrawn when its burst turns void or
+        // snd_una enters it
         ST_ISSUE: begin
           if (skip) begin
             request_q <= 1'b0;
             state_q   <= ST_VOID;
+          end else if (resize) begin
+            request_q <= 1'b0;
+            state_q   <= ST_CHECK;
           end else if (issue_fire) begin
             request_q <= 1'b0;
             state_q   <= burst_last_q ? ST_IDLE : ST_PREP;
@@ -216,7 +265,7 @@ module flt_tso_issue #(
 
       if (seg_fire) alloc_slot_q <= alloc_slot_q + slot_t'(1);
       slots_used_q <= slots_used_q + SlotCountBits'(seg_fire) - SlotCountBits'(retire_i);
-      buf_used_q <= buf_used_q + (issue_fire || void_enter ? UsedBits'(burst_beats_q) : '0)
+      buf_used_q <= buf_used_q + (issue_fire || void_enter ? UsedBits'(enter_beats) : '0)
                     - (retire_i ? UsedBits'(retire_beats_i) : '0);
     end
   end
@@ -235,6 +284,7 @@ module flt_tso_issue #(
       end
       ST_SETUP: begin
         ring_offset_q <= ring_offset_q & ring_mask_q & ~32'd31;
+        base_seq_q <= grant_q.seq - 32'(ring_offset_q[4:0]);
         next_q <= '0;
         end_q <= offset_t'(grant_q.length) + offset_t'(ring_offset_q[4:0]);
         remaining_q <= grant_q.length;
@@ -275,6 +325,11 @@ module flt_tso_issue #(
         seg_done_q    <= seg_last_q;
         seg_index_q   <= seg_index_q + 16'd1;
         seg_seq_q     <= seg_next_seq_q;
+        tag_seq_q     <= seg_seq_q;
+      end
+      ST_CAP: begin
+        burst_beats_q <= cap_beats;
+        if (cap_beats != burst_beats_q) burst_last_q <= 1'b0;
       end
       ST_ISSUE, ST_VOID: begin
         if (burst_done) begin
@@ -302,6 +357,47 @@ module flt_tso_issue #(
     end
   end
 
+  // SND_UNA INSIDE THE BURST
+  // Two stages, each with one add or compare. The flags are valid from the
+  // second cycle after next_q moves, which the sizing states cover.
+  logic ahead_q;  // snd_una is past the grant's first byte
+  logic in_tag_q;
+  seq_t offset_q;  // aligned offset of snd_una, while ahead
+  seq_t seen_q;
+  seq_t tag_start;
+  logic offset_fits;
+
+  assign tag_start   = state_q == ST_SEG_WRITE ? seg_seq_q : tag_seq_q;
+  assign offset_fits = offset_q[31:OffsetBits] == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q     <= 1'b0;
+      una_enter_q <= 1'b0;
+      una_clear_q <= 1'b0;
+    end else begin
+      ahead_q <= una_known_i && !seq_reached(
+          grant_q.seq, una_i
+      ) && state_q != ST_IDLE && state_q != ST_SETUP;
+      una_enter_q <= ahead_q && offset_fits && offset_q[OffsetBits-1:0] >= next_q;
+      una_clear_q <= ahead_q && offset_fits && offset_q[OffsetBits-1:5] > next_q[OffsetBits-1:5];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    offset_q    <= una_i - base_seq_q;
+    in_tag_q    <= seq_reached(una_i, tag_start);
+    seen_q      <= una_i;
+    una_tag_q   <= in_tag_q;
+    una_mark_q  <= seen_q;
+    una_step_q  <= seen_q != una_mark_q;
+    una_beats_q <= offset_q[OffsetBits-1:5] - next_q[OffsetBits-1:5];
+  end
+
+  assign trim_valid_o = state_q == ST_TRIM;
+  assign trim_slot_o  = una_tag_q ? tag_slot : tag_slot - slot_t'(1);
+  assign trim_seq_o   = una_mark_q;
+
   // SEGMENT OUTPUT
   always_comb begin
     seg_o = '0;
@@ -318,6 +414,7 @@ module flt_tso_issue #(
     seg_o.end_lane = seg_end_q[4:0];
     seg_o.buf_free   = grant_base_q + buf_index_t'(seg_end_q >> 5)
                        + buf_index_t'(seg_last_q || seg_end_q[4:0] == 5'd31);
+    seg_o.send_lane = seg_start_q[4:0];
   end
 
   assign seg_valid_o = seg_fire;
@@ -343,9 +440,24 @@ module flt_tso_issue #(
   // ASSERTIONS
   request_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_o && !rd_req_ready_i && !skip |=> (rd_req_valid_o || skip) && $stable(
+    rd_req_valid_o && !rd_req_ready_i |=> (rd_req_valid_o || skip || resize) && $stable(
       rd_req_o
   ));
+
+  cap_below :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == ST_CAP |-> una_clear_q && una_beats_q != '0 && !(burst_last_q
+                                                                && cap_beats == burst_beats_q))
+  else
+    $error(
+        "flt_tso_issue: cap with clear %0d, %0d beats below of %0d, last %0d, next %0d, offset %0d",
+        una_clear_q,
+        una_beats_q,
+        burst_beats_q,
+        burst_last_q,
+        next_q,
+        offset_q
+    );
 
   void_not_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(void_valid_o && request_q));

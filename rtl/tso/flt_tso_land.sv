@@ -23,8 +23,10 @@ module flt_tso_land #(
     // SEGMENT TABLE
     input logic                  [   flt_tso_pkg::SegSlots-1:0] seg_valid_i,
     input flt_tso_pkg::tso_seg_t [   flt_tso_pkg::SegSlots-1:0] seg_i,
-    input logic                                                 alloc_i,      // slot cleared
+    input logic                                                 alloc_i,       // slot cleared
     input logic                  [flt_tso_pkg::SegSlotBits-1:0] alloc_slot_i,
+    input logic                                                 trim_i,        // front trimmed
+    input logic                  [flt_tso_pkg::SegSlotBits-1:0] trim_slot_i,
 
     // BUFFER WRITE
     output logic                                buf_wr_en_o,
@@ -127,8 +129,12 @@ module flt_tso_land #(
     return {BeatBytes{1'b1}} >> (5'd31 - lane);
   endfunction
 
+  // Membership follows the beats a segment was cut with, and the sum only
+  // the bytes it sends, from skip_beats and send_lane on.
   logic                 this_hit;
   logic                 prev_hit;
+  logic                 this_sent;  // the beat holds bytes that the segment sends
+  logic                 prev_sent;
   logic [BeatBytes-1:0] this_mask;
   logic [BeatBytes-1:0] prev_mask;
 
@@ -136,32 +142,59 @@ module flt_tso_land #(
     this_hit = two_this_offset_q >= 0;
     prev_hit = two_this_offset_q < 0
                || two_this_offset_q == 0 && two_this_q.start_lane != '0 && !two_this_q.first;
-    this_mask = '1;
-    if (two_this_offset_q == 0) this_mask &= lanes_from(two_this_q.start_lane);
+    this_sent = two_this_offset_q >= $signed({1'b0, two_this_q.skip_beats});
+    prev_sent = two_prev_offset_q >= buf_index_t'(two_prev_q.skip_beats);
+    this_mask = this_sent ? '1 : '0;
+    if (two_this_offset_q == $signed({1'b0, two_this_q.skip_beats}))
+      this_mask &= lanes_from(two_this_q.send_lane);
     if (two_this_offset_q == $signed({1'b0, two_this_q.beats_m1}))
       this_mask &= lanes_to(two_this_q.end_lane);
-    prev_mask = '1;
-    if (two_prev_offset_q == '0) prev_mask &= lanes_from(two_prev_q.start_lane);
+    prev_mask = prev_sent ? '1 : '0;
+    if (two_prev_offset_q == buf_index_t'(two_prev_q.skip_beats))
+      prev_mask &= lanes_from(two_prev_q.send_lane);
     if (two_prev_offset_q == buf_index_t'(two_prev_q.beats_m1))
       prev_mask &= lanes_to(two_prev_q.end_lane);
   end
 
   logic [ SegSlots-1:0] hit;
+  logic [ SegSlots-1:0] sent;
   logic [BeatBytes-1:0] mask[SegSlots];
 
   always_comb begin
     for (int unsigned s = 0; s < SegSlots; s++) begin
       hit[s]  = 1'b0;
+      sent[s] = 1'b0;
       mask[s] = '0;
       if (two_valid_q && this_hit && slot_t'(s) == two_slot_q) begin
         hit[s]  = 1'b1;
+        sent[s] = this_sent;
         mask[s] = this_mask;
       end
       if (two_valid_q && prev_hit && slot_t'(s) == two_slot_q - slot_t'(1)) begin
         hit[s]  = 1'b1;
+        sent[s] = prev_sent;
         mask[s] = prev_mask;
       end
     end
+  end
+
+  // RESTART AFTER A TRIM
+  // Beats below the new start may already have been summed. The sum
+  // therefore starts again with the first beat at or past that start, which
+  // is read only after the trim. The flag is set a cycle after the trim, so
+  // that a beat still masked by the old start, which hits in that cycle,
+  // cannot clear it.
+  logic                 trim_q;
+  slot_t                trim_slot_q;
+  logic  [SegSlots-1:0] restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) trim_q <= 1'b0;
+    else trim_q <= trim_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    trim_slot_q <= trim_slot_i;
   end
 
   // PER-SEGMENT STATE
@@ -173,8 +206,14 @@ module flt_tso_land #(
     logic first;
     logic last;
 
-    assign first = landed_q[s] == '0;
+    assign first = landed_q[s] == '0 || restart_q[s] && sent[s];
     assign last  = landed_q[s] == seg_i[s].beats_m1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) restart_q[s] <= 1'b0;
+      else if (trim_q && trim_slot_q == slot_t'(s)) restart_q[s] <= 1'b1;
+      else if (alloc_i && alloc_slot_i == slot_t'(s) || hit[s] && sent[s]) restart_q[s] <= 1'b0;
+    end
 
     // Order does not matter to the sum, so beats are added as they land.
     flt_csum_acc #(
@@ -260,6 +299,20 @@ module flt_tso_land #(
 
   alloc_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !hit[alloc_slot_i]);
+
+  trim_before_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trim_i |-> seg_valid_i[trim_slot_i] && !status_o[trim_slot_i].ready && !(alloc_i
+                                                                          && alloc_slot_i == trim_slot_i))
+  else
+    $error(
+        "flt_tso_land: trim of slot %0d, valid %0d, ready %0d, landed %0d of %0d",
+        trim_slot_i,
+        seg_valid_i[trim_slot_i],
+        status_o[trim_slot_i].ready,
+        landed_q[trim_slot_i],
+        seg_i[trim_slot_i].beats_m1
+    );
 `endif
 
 endmodule

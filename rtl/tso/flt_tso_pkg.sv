@@ -85,7 +85,9 @@ package flt_tso_pkg;
 
   // SEGMENT TABLE
   // Positions are buffer beats and byte lanes. A beat can hold the end of
-  // one segment and the start of the next.
+  // one segment and the start of the next. A segment that snd_una enters
+  // before its bytes there are read keeps the beats and lanes it was cut
+  // with, and sends from skip_beats and send_lane on.
   typedef struct packed {
     conn_ref_t                conn;
     logic [GrantSlotBits-1:0] grant;
@@ -99,6 +101,8 @@ package flt_tso_pkg;
     logic [SegBeatBits-1:0]   beats_m1;
     logic [4:0]               end_lane;
     logic [BufBeatBits-1:0]   buf_free;    // first beat still needed after this segment
+    logic [SegBeatBits-1:0]   skip_beats;  // beats before the first byte sent
+    logic [4:0]               send_lane;   // lane of the first byte sent
   } tso_seg_t;
 
   // Arrival state of one segment

@@ -277,6 +277,7 @@ module tb_tso #(
     ack_template_t tpl;
     tso_ctx_t      ctx;
     bit            optional;  // of an old generation, may have been cancelled
+    bit            trimmed;   // starts at a snd_una reported inside it
   } expect_t;
 
   conn_t   conns   [int];
@@ -644,7 +645,7 @@ module tb_tso #(
   end
 
   // READS AGAINST SND_UNA AND CONTEXT WRITES
-  // A burst whose every byte lies below a snd_una reported UnaToRead cycles
+  // A burst whose first beat lies wholly below a snd_una reported UnaToRead cycles
   // before it was taken must not be read, nor any burst of a ring rewritten
   // while the write is watched.
   localparam int UnaToRead = 8;
@@ -652,7 +653,11 @@ module tb_tso #(
 
   seq_t   una_at          [int];
   longint una_cycle       [int];
+  seq_t   una_reported    [int] [$];  // every snd_una reported since install
+  seq_t   read_end        [int];  // sequence after the last burst taken
+  bit     reuse_on = 0;  // the host writes ring bytes below each report again
   int     reads_below = 0;
+  int     frames_trimmed = 0;
 
   function automatic int conn_of_address(longint unsigned address);
     int c;
@@ -679,6 +684,7 @@ module tb_tso #(
     seq_t last;
     c = conn_of_address(req.addr);
     if (c < 0) return;
+    if (una_at.exists(c)) read_end[c] = seq_of_address(c, req.addr + 64'(32 * (int'(req.len) + 1)));
     if (read_watch.exists(c) && cycle > read_watch[c])
       fail($sformatf(
            "connection %0d: read at 0x%h after the context write of cycle %0d",
@@ -687,11 +693,11 @@ module tb_tso #(
            read_watch[c]
            ));
     if (!una_at.exists(c) || cycle < una_cycle[c] + UnaToRead) return;
-    last = seq_of_address(c, req.addr + 64'(32 * (int'(req.len) + 1)) - 1);
+    last = seq_of_address(c, req.addr + 64'd31);
     if ($signed(una_at[c] - last) > 0) begin
       reads_below++;
       fail($sformatf(
-           "connection %0d: burst at 0x%h ending at seq 0x%h read, snd_una 0x%h reported at %0d",
+           "connection %0d: burst at 0x%h, first beat ending at seq 0x%h, read, snd_una 0x%h reported at %0d",
            c,
            req.addr,
            last,
@@ -707,7 +713,9 @@ module tb_tso #(
   end
 
   // Reports snd_una of connection c. Expected segments that it passes whole
-  // may still leave if they were decided before it.
+  // may still leave if they were decided before it. With reuse_on the host
+  // writes the 64 KiB below it again, as it may once a completion has
+  // reported it, and reads taken UnaToRead cycles later see the new bytes.
   task automatic report_una(int c, seq_t una);
     @(posedge clk);
     una_valid <= 1'b1;
@@ -715,6 +723,19 @@ module tb_tso #(
     una_seq   <= una;
     una_at[c] = una;
     una_cycle[c] = cycle;
+    una_reported[c].push_back(una);
+    if (reuse_on) begin
+      longint unsigned low;
+      longint unsigned ring_end;
+      low = ring_address(c, una - 32'd65536);
+      ring_end = conns[c].ctx.ring_base + (64'd1 << conns[c].ctx.ring_log2);
+      if (low + 65536 <= ring_end) begin
+        mem.reuse(low, 65536, mem.cycle + UnaToRead);
+      end else begin
+        mem.reuse(low, ring_end - low, mem.cycle + UnaToRead);
+        mem.reuse(conns[c].ctx.ring_base, 65536 - (ring_end - low), mem.cycle + UnaToRead);
+      end
+    end
     foreach (expected[c][i]) begin
       if ($signed(una - (expected[c][i].seq + 32'(expected[c][i].length))) >= 0)
         expected[c][i].optional = 1;
@@ -964,6 +985,24 @@ module tb_tso #(
     return l4 < 0 ? -1 : get16(q, l4) - PortBase;
   endfunction
 
+  // True when a frame at seq is segment e, whole or from a report inside it
+  function automatic bit starts_inside(int c, expect_t e, seq_t seq);
+    if (seq == e.seq) return 1;
+    if ($signed(seq - e.seq) < 0 || $signed(e.seq + 32'(e.length) - seq) <= 0) return 0;
+    foreach (una_reported[c][i]) if (una_reported[c][i] == seq) return 1;
+    return 0;
+  endfunction
+
+  // True when a report of connection c fell inside segment e
+  function automatic bit reported_inside(int c, expect_t e);
+    foreach (una_reported[c][i]) begin
+      seq_t una;
+      una = una_reported[c][i];
+      if ($signed(una - e.seq) > 0 && $signed(e.seq + 32'(e.length) - una) > 0) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void check_frame(ref byte_q_t q, input port_t port, input bit on_retx = 0);
     int             l3;
     int             l4;
@@ -1033,11 +1072,20 @@ module tb_tso #(
       fail($sformatf("connection %0d: unexpected frame seq 0x%h", c, seq));
       return;
     end
-    while (expected[c].size() > 1 && expected[c][0].optional && expected[c][0].seq != seq) begin
+    while (expected[c].size() > 1 && expected[c][0].optional
+           && !starts_inside(c, expected[c][0], seq)) begin
       void'(expected[c].pop_front());
       cancelled_seen++;
     end
     e = expected[c].pop_front();
+    // A segment that a report entered while its bytes at the report were
+    // still to be read starts at that report
+    if (seq != e.seq && starts_inside(c, e, seq)) begin
+      e.length  = e.length - int'(seq - e.seq);
+      e.seq     = seq;
+      e.trimmed = 1;
+      frames_trimmed++;
+    end
     if (!answers.exists(c) || answers[c].size() == 0) begin
       fail($sformatf("connection %0d seq 0x%h: frame without a placement lookup", c, seq));
     end else begin
@@ -1049,7 +1097,9 @@ module tb_tso #(
     end
     if (e.error)
       fail($sformatf("connection %0d: segment 0x%h sent although its read failed", c, e.seq));
-    if (seq != e.seq || !e.optional && seq != conns[c].sent_next)
+    // A segment that a report entered may overlap bytes already counted as sent
+    if (seq != e.seq || !e.optional && (reported_inside(c, e) ? $signed(seq - conns[c].sent_next) > 0
+                                                               : seq != conns[c].sent_next))
       fail($sformatf(
            "connection %0d: seq 0x%h, expected 0x%h, continuing from 0x%h",
            c,
@@ -1057,7 +1107,8 @@ module tb_tso #(
            e.seq,
            conns[c].sent_next
            ));
-    if (payload != e.length || payload > int'(e.ctx.mss) || (!psh && payload != int'(e.ctx.mss)))
+    if (payload != e.length || payload > int'(e.ctx.mss)
+        || (!psh && !e.trimmed && payload != int'(e.ctx.mss)))
       fail($sformatf(
            "connection %0d: payload %0d, expected %0d, MSS %0d, PSH %0d",
            c,
@@ -1068,7 +1119,8 @@ module tb_tso #(
            ));
     if (psh != e.psh) fail($sformatf("connection %0d seq 0x%h: PSH %0d", c, seq, psh));
     if (port != e.tpl.port) fail($sformatf("connection %0d: port %0d", c, port));
-    if (!e.optional) conns[c].sent_next = seq + 32'(payload);
+    if (!e.optional && $signed(seq + 32'(payload) - conns[c].sent_next) > 0)
+      conns[c].sent_next = seq + 32'(payload);
     conns[c].frames++;
 
     fill_start(on_retx, e.grant.conn, seq, payload);
@@ -1531,6 +1583,8 @@ module tb_tso #(
     expected[c]     = {};
     una_at.delete(c);
     una_cycle.delete(c);
+    una_reported.delete(c);
+    read_end.delete(c);
     foreach (mem.regions[i]) if (mem.regions[i].base == entry.ctx.ring_base) mem.regions.delete(i);
     mem.regions.push_back('{entry.ctx.ring_base, 64'd1 << ring_log2, fill});
     write_context(c);
@@ -1596,6 +1650,7 @@ module tb_tso #(
       e.tpl    = conns[c].tpl;
       e.ctx    = conns[c].ctx;
       e.optional = 0;
+      e.trimmed = 0;
       if (mem.error_beats.size() != 0) begin
         int b;
         b = 0;
@@ -2027,6 +2082,56 @@ module tb_tso #(
     if (frames_checked == 0) fail("acked phase sent nothing");
   endtask
 
+  // snd_una reported at random points inside segments, just ahead of the
+  // reads or behind them, while the host writes the ring again below each
+  // report. A report stays inside the grant being read, because one that
+  // meets a grant at intake cuts its segments again from snd_una.
+  task automatic phase_acked_inside();
+    int   list     [2] = '{93, 94};
+    seq_t una      [2];
+    seq_t grant_end[2][$];
+    int   trimmed_before;
+    $display("phase acked inside");
+    set_traffic(90, 90, 60, 90, 533, 200);
+    install(93, 1, 0, 1, 8920, 20, 0);
+    install(94, 0, 1, 1, 1460, 20, 0);
+    foreach (list[k]) begin
+      una[k] = conns[list[k]].next_seq;
+      report_una(list[k], una[k]);
+    end
+    for (int i = 0; i < 8; i++) begin
+      add_grant(93, 35680);
+      grant_end[0].push_back(conns[93].next_seq);
+      add_grant(94, 14600);
+      grant_end[1].push_back(conns[94].next_seq);
+    end
+    reuse_on = 1;
+    trimmed_before = frames_trimmed;
+    repeat (300) @(posedge clk);
+    for (int r = 0; r < 50; r++) begin
+      int   k;
+      seq_t next;
+      seq_t limit;
+      k = r % 2;
+      repeat ($urandom_range(50, 800)) @(posedge clk);
+      if (!read_end.exists(list[k])) continue;
+      // The grant being read is the first whose end lies past the last read
+      while (grant_end[k].size() > 1 && $signed(grant_end[k][0] - read_end[list[k]]) < 0)
+        void'(grant_end[k].pop_front());
+      limit = grant_end[k][0];
+      next  = read_end[list[k]] + 32'($urandom_range(3000)) - 32'd1000;
+      if ($signed(next - una[k]) <= 0) next = una[k] + 32'd1 + 32'($urandom_range(200));
+      if ($signed(next - limit) >= 0) continue;
+      una[k] = next;
+      report_una(list[k], next);
+    end
+    wait_drained("acked inside segments");
+    reuse_on = 0;
+    mem.reused.delete();
+    $display("  %0d segments started at a report inside them", frames_trimmed - trimmed_before);
+    if (frames_trimmed == trimmed_before) fail("no segment started at a report inside it");
+  endtask
+
   // Context writes of a new generation while reads of 64 KiB grants are in
   // flight on both paths. No read of either ring may be taken after its
   // write, and the done pulse waits for the reads taken before it.
@@ -2336,6 +2441,7 @@ module tb_tso #(
     phase_random(150, 12);
     sent_ready_percent = 70;
     phase_acked();
+    phase_acked_inside();
     phase_cancel_reads();
     phase_retrieve();
     phase_reset();

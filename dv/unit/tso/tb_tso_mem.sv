@@ -35,6 +35,13 @@ module tb_tso_mem #(
     int unsigned     fill;  // 0 pattern, 1 all ones, 2 all zeros
   } region_t;
 
+  // Bytes the host has written again, seen by reads taken from cycle from on
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+    longint unsigned from;
+  } reuse_t;
+
   // SETTINGS
   int unsigned latency = 533;  // address handshake to the first cycle a beat may go
   int unsigned extra_max = 0;  // random extra latency per burst
@@ -42,6 +49,7 @@ module tb_tso_mem #(
   int unsigned valid_percent = 100;
   region_t regions[$];
   logic [1:0] error_beats[longint unsigned];  // beat address to RRESP
+  reuse_t reused[$];
 
   // STATE AND COUNTS
   burst_t open[$];
@@ -74,9 +82,24 @@ module tb_tso_mem #(
     return pattern(addr);
   endfunction
 
-  function automatic logic [255:0] beat_data(longint unsigned addr);
+  // Marks bytes as rewritten by the host for reads taken from cycle from on
+  function automatic void reuse(longint unsigned base, longint unsigned size,
+                                longint unsigned from);
+    reused.push_back('{base, size, from});
+  endfunction
+
+  function automatic byte unsigned read_byte(longint unsigned addr, longint unsigned taken);
+    foreach (reused[i]) begin
+      if (addr >= reused[i].base && addr < reused[i].base + reused[i].size
+          && taken >= reused[i].from)
+        return ~host_byte(addr);
+    end
+    return host_byte(addr);
+  endfunction
+
+  function automatic logic [255:0] beat_data(longint unsigned addr, longint unsigned taken);
     logic [255:0] data;
-    for (int i = 0; i < 32; i++) data[8*i+:8] = host_byte(addr + 64'(i));
+    for (int i = 0; i < 32; i++) data[8*i+:8] = read_byte(addr + 64'(i), taken);
     return data;
   endfunction
 
@@ -179,7 +202,7 @@ module tb_tso_mem #(
             foreach (open[i]) if (open[i].id == last_id && open[i].sent != 0) interleaved++;
           end
           rid_o    <= burst.id;
-          rdata_o  <= beat_data(addr);
+          rdata_o  <= beat_data(addr, burst.taken);
           rresp_o  <= beat_resp(addr);
           rlast_o  <= burst.sent + 1 == burst.beats;
           rvalid_o <= 1'b1;

@@ -131,8 +131,9 @@ write responses, reported in receive completions and acknowledged on the wire.
   its own new-data list, picked only while the port has credit, with grants of at most 9,216 bytes. Persist probes back off
   exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments have
   left their MAC ports and its send-ring reads have returned, and a cancelled grant issues no further reads.
-  Segmentation trims or skips granted bytes that a reported `snd_una` has passed, drops a segment acknowledged
-  whole, and reports every segment it starts (`tso_sent_t`). RETRIEVE writes back the end of the last
+  Segmentation trims or skips granted bytes that a reported `snd_una` has passed, reads no send-ring beat
+  below it, starts a segment that it enters at `snd_una` when the bytes there are still to be read, drops a
+  segment acknowledged whole, and reports every segment it starts (`tso_sent_t`). RETRIEVE writes back the end of the last
   segment started, including those that start while segmentation drains. Grants are whole segments unless they reach the
   send tail (sender silly-window avoidance). A
   send-ring read error pauses its connection and writes a TX_ERROR receive completion. Per-connection
@@ -184,7 +185,7 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | abort walks of 72 buffers inside the buffer manager beside the audit and a burst of island joins | at most 2 cycles over 2n (43 before the walker's priority) | two cycles per buffer | `make test-bufmgr` (`walk_loaded`) |
 | steal bursts, 200 bursts of 5 to 16 provisional in-order segments | every reserve back at 16 after each burst, 2,113 and 2,129 steals | reserve refilled after every steal | `make test-bufmgr_clients` (`steal_burst_1`, `steal_burst_2`) |
 | FIFO order, loss, duplication, occupancy and progress | proved for the flop FIFO of depth 4; the RAM FIFO of depth 128 checked to 20 cycles | none stated | `make formal` |
-| TSO transmit, 533-cycle read latency (unit level) | 128.0 Gb/s on the wire at MSS 1,460, 118.8 at MSS 8,920 | 100 Gb/s | `make test-tso` |
+| TSO transmit, 533-cycle read latency (unit level) | 125.9 Gb/s on the wire at MSS 1,460, 117.7 at MSS 8,920 | 100 Gb/s | `make test-tso` |
 | TSO transmit by scheduler quantum, 4,096 connections (unit level) | 111.6 Gb/s at a quantum of 1,460 bytes, 108.9 at 2,048, 113.4 at 2,920 | none stated | `make test-tso` (`quantum_1`) |
 | TSO transmit at the top level, 4,096 connections, quantum 2,048, 533-cycle reads, 100G | 127.1 Gb/s on the wire over the middle half of the run | 100 Gb/s | `make test-toe` (`b100_tx_rate4096`) |
 | TSO transmit at the top level, one connection per port, 533-cycle reads, 4 x 25G | 121.4 Gb/s on the wire, 30.5 to 31.3 Gb/s per port (egress ports are not paced to 25 Gb/s) | 100 Gb/s, 25 Gb/s a port | `make test-toe` (`b4x25_tx_rate1`) |
@@ -302,9 +303,7 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   sends all its bursts back to back.
 - Transmit: a command that writes the send context waits for the old generation's decided segments to
   leave, so a MAC that holds tready low also holds the command queue (an assertion bounds the wait while
-  the MAC is ready). A segment that segmentation had started to read when `snd_una` passed into it is
-  still read and sent whole, so its bytes below the reported `snd_una` can be read after the report.
-  When both segmentation paths return an ACK in one cycle, the new-data return is dropped, which costs one
+  the MAC is ready). When both segmentation paths return an ACK in one cycle, the new-data return is dropped, which costs one
   pure ACK. IP IDs already taken by grants that a read error cancels are skipped. The scheduler's port RAM
   is not reset, so install must write a connection's template before its first wake. The 9,216-byte grant
   cap of the four-port build is a constant. An RTO moves snd_nxt back to snd_una (go-back); transmit
@@ -316,7 +315,7 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   connection sending segments below about 300 bytes at 100 Gb/s. A delayed-ACK firing that finds
   placement's four-place firing queue full leaves its ACK to the sweep, and one that finds its ACK already
   released lets the connection's next delayed ACK leave as soon as it is confirmed.
-- `rtl/tso/flt_tso.sv` holds about 930 lines of logic, above the size at which the house style splits a
+- `rtl/tso/flt_tso.sv` holds about 870 lines of logic, above the size at which the house style splits a
   file. Placement's ACK gate keeps a fired bit per connection in 4,096 flops, the ACK generator a valid bit
   per connection of its table of values sent, and each segmentation path a known bit per connection of its
   snd_una table, 4,096 flops each, beside the paused and armed bits that segmentation already kept.

@@ -1012,9 +1012,15 @@ The host writes send data into the connection's send ring and then the new send 
 The engine grants the connection bytes from snd_nxt, limited by the send tail, the peer's window and the
 congestion window, reads them from the ring in bursts of up to 512 bytes, and sends them as segments of at
 most MSS bytes (512 to 8,920) with the header of the connection's template. The last segment of a grant
-carries PSH. The segments of one grant carry consecutive IPv4 IDs. Grants of all connections take their IDs
-from one counter, so the IDs of a connection are unique over consecutive grants but need not follow on from
-one grant to the next. The IP and TCP checksums are computed for every segment.
+carries PSH. The IP and TCP checksums are computed for every segment.
+
+IPv4 IDs are given as a grant is cut into segments. Grants of all connections take their first ID from one
+counter, and every further segment cut from the grant carries the next ID. A segment dropped before it leaves,
+because the peer acknowledged its bytes while it was queued or because its read failed, leaves its ID
+unused. New data and the go-back after a timeout leave on one path, and fast retransmissions and window
+probes on the other, each path in the order its segments were cut. The IDs of one connection on one path
+therefore increase in the order its segments leave, by one or more modulo 2^16, while fewer than 2^15 IDs
+are given out between two of them. Pure ACKs carry ID 0.
 
 Connections with data share the transmitter by deficit round robin. A connection may take its deficit plus
 ``TX_QUANTUM`` bytes per round, up to 65,536 in one grant, so a backlogged connection gets one quantum per

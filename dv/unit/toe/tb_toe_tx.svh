@@ -41,8 +41,8 @@
     int unsigned    data_frames;
     int unsigned    retransmits;
     int unsigned    retransmits_due; // announced by the model and not yet seen
-    logic [15:0]    last_ip_id[2];  // by kind, new data and retransmission
-    bit [1:0]       grant_open;     // previous segment of the kind had no PSH
+    logic [15:0]    last_ip_id[2];  // by path, new data and retransmission
+    bit [1:0]       id_seen;
     logic [31:0]    last_ts_val;
     bit             hold;           // ACKs are queued, not sent
     logic [15:0]    window_field;
@@ -75,13 +75,6 @@
   bit                             tx_pcap_on = 1'b0;
   bytes_t                         tx_wire[Ports];
   longint unsigned                tx_wire_start[Ports];
-
-  // IP ID of TSO frames in job order: segment k of a grant carries first + k,
-  // and the next grant starts bytes / 512 + 1 later.
-  logic [15:0]                    tx_grant_first_id = 16'h0;
-  int unsigned                    tx_grant_index = 0;
-  bit                             tx_id_exact = 1'b1;
-  longint                         tx_grant_bytes = 0;
 
   // Rate figures
   longint unsigned                tx_first_cycle = 0;
@@ -528,7 +521,8 @@
     bit                         again;
     bit                         push;
     bit                         probe;
-    logic [15:0]                wanted_id;
+    bit                         retx_path;
+    logic [15:0]                id_step;
     c = tx_conns[number];
     model = tx_models[number];
     length = parsed.payload_length;
@@ -561,26 +555,6 @@
         tx_fail($sformatf("conn %0d: segment ends at %0d, beyond snd_una + cwnd of the model, %0d", number,
                           stop, c.cwnd_edge));
     end
-
-    // IPv4 ID
-    // One port sees every TSO frame in job order until retransmissions take
-    // their own egress class. After that only the IDs inside a grant are known.
-    if (again) tx_id_exact = 1'b0;
-    if (tx_id_exact && Ports == 1) wanted_id = tx_grant_first_id + 16'(tx_grant_index);
-    else if (c.grant_open[again]) wanted_id = 16'(c.last_ip_id[again] + 1);
-    else wanted_id = parsed.h.ip_id;
-    if (!c.fields.ipv6 && parsed.h.ip_id != wanted_id)
-      tx_fail($sformatf("conn %0d: segment at %0d has IP ID %04h, expected %04h", number, offset,
-                        parsed.h.ip_id, wanted_id));
-    tx_grant_index++;
-    tx_grant_bytes += length;
-    if (push) begin
-      tx_grant_first_id += 16'(tx_grant_bytes / 512 + 1);
-      tx_grant_index = 0;
-      tx_grant_bytes = 0;
-    end
-    c.grant_open[again] = !push;
-    c.last_ip_id[again] = parsed.h.ip_id;
 
     // timestamps
     if (c.fields.ts_on) begin
@@ -622,6 +596,7 @@
     end
 
     // zero-window probes
+    retx_path = probe;
     if (probe) begin
       c.probes++;
       tx_probe_cycles[number].push_back(cycle);
@@ -656,6 +631,7 @@
       c.retransmits++;
       tx_retx_log[number].push_back(offset);
       if (c.retransmits_due != 0) begin
+        retx_path = 1'b1;
         c.retransmits_due--;
         c.fast_retransmits++;
         if (c.recovery_cycle != 0 && tx_retx_delay < 0) begin
@@ -695,6 +671,18 @@
                           number, offset, una, next));
       end
     end
+
+    // IPv4 ID
+    // Each path cuts a connection's segments in ID order, so the IDs rise as
+    // the segments leave, with gaps where a segment was dropped before.
+    id_step = parsed.h.ip_id - c.last_ip_id[retx_path];
+    if (!c.fields.ipv6 && c.id_seen[retx_path] && (id_step == 0 || id_step >= 16'h8000))
+      tx_fail($sformatf("conn %0d: %s segment at %0d has IP ID %04h after %04h", number,
+                        retx_path ? "retransmission path" : "new-data path", offset, parsed.h.ip_id,
+                        c.last_ip_id[retx_path]));
+    c.last_ip_id[retx_path] = parsed.h.ip_id;
+    c.id_seen[retx_path] = 1'b1;
+
     if (flt_ref_tx_pkg::seq_lt(model.snd_nxt, tx_seq(number, stop))) model.snd_nxt = tx_seq(number, stop);
     if (stop > c.sent_end) c.sent_end = stop;
     c.data_frames++;
@@ -728,6 +716,8 @@
     end
     if (parsed.payload_length == 0) begin
       tx_pure_acks++;
+      if (!parsed.h.ipv6 && parsed.h.ip_id != 16'h0)
+        tx_fail($sformatf("port %0d: pure ACK with IP ID %04h", port, parsed.h.ip_id));
       if (tx_dack_watch && tx_dack_cycle == 0 && parsed.h.ack == tx_dack_wanted) tx_dack_cycle = cycle;
       return;
     end
@@ -789,10 +779,6 @@
     tx_stale_reads = 0;
     tx_early_timeouts = 0;
     tx_rto_cycles_set = longint'(rto_ticks) * tick_cycles;
-    tx_grant_first_id = 16'h0;
-    tx_grant_index = 0;
-    tx_grant_bytes = 0;
-    tx_id_exact = 1'b1;
     tx_first_cycle = 0;
     tx_last_cycle = 0;
     tx_wire_bytes = 0;
@@ -1434,8 +1420,6 @@
     a = 14;
     b = 15;
     tx_start("tx_slverr");
-    // The grant that fails is cut short, so IDs are only known inside a grant.
-    tx_id_exact = 1'b0;
     tx_plan(a, 0, 17, 1460, 1'b0, 0, 1'b0);
     tx_plan(b, Ports - 1, 17, 1460, 1'b0, 0, 1'b0);
     tx_conns[a].error_expected = 1'b1;
@@ -1479,9 +1463,6 @@
                         tx_conns[a].error_stop, tx_conns[a].error_response, tx_seq(a, failed_segment)));
 
     // resume
-    // The failed grant ends without its PSH segment, and the resumed bytes
-    // come in a new grant with IDs of its own.
-    tx_conns[a].grant_open = '0;
     run_command(HostOpModify, a, done, HostModifyTxResume);
     tx_wait_delivered("tx_slverr", 400_000);
     tx_expect_retransmissions(a, tx_none);

@@ -107,6 +107,7 @@
   int unsigned                    tx_early_timeouts = 0;
   longint                         tx_rto_cycles_set = 0;
   longint                         tx_race_cycles = 0;         // a resend may start this long after an ACK that covers it
+  bit                             tx_timer_timeouts = 1'b0;   // timeouts come from the test's timer, not from resends
   int unsigned                    tx_raced = 0;
 
   function automatic bit tx_active();
@@ -643,11 +644,18 @@
         end
         if (offset != una)
           tx_fail($sformatf("conn %0d: retransmission at %0d, snd_una is %0d", number, offset, una));
-      end else if (tx_race_cycles != 0 && offset < una && tx_ack_cycle_above(number, offset) != 0 &&
-                   start < tx_ack_cycle_above(number, offset) + tx_race_cycles) begin
-        // A timeout resend that started while the ACK covering it was still on its way in
-        tx_raced++;
-        c.timeouts++;
+      end else if (tx_timer_timeouts) begin
+        // A go-back segment. One that starts behind the ACK covering it is
+        // allowed while that ACK is on its way in.
+        if (c.timeouts == 0)
+          tx_fail($sformatf("conn %0d: segment at %0d sent again before any timeout", number, offset));
+        if (offset < una) begin
+          tx_raced++;
+          if (tx_ack_cycle_above(number, offset) == 0 ||
+              start >= tx_ack_cycle_above(number, offset) + tx_race_cycles)
+            tx_fail($sformatf("conn %0d: go-back segment at %0d leaves %0d cycles after the peer acknowledged it",
+                              number, offset, start - tx_ack_cycle_above(number, offset)));
+        end
       end else if (next == c.sent_end && offset == una && !probe) begin
         if (tx_timer_check) begin
           longint unsigned begun;
@@ -775,6 +783,7 @@
     tx_ring_beat.delete();
     tx_stale_resends = 0;
     tx_race_cycles = 0;
+    tx_timer_timeouts = 1'b0;
     tx_raced = 0;
     tx_stale_reads = 0;
     tx_early_timeouts = 0;
@@ -1932,27 +1941,36 @@
 
   // TEST: SEND RING REUSED BEHIND A TIMEOUT
   // The peer takes every segment but holds its ACK until the retransmission
-  // timeout, then sends one cumulative ACK 0 to 1,500 cycles after the timer
-  // fires, which is taken as one RTO and one tick after the flight's first
-  // segment. The host refills the ring as soon as a completion reports the
-  // new snd_una, so a go-back read after that report would fetch the host's
-  // next bytes. The byte check of every segment and the ring-read check
-  // catch that. A timeout resend that starts less than TxReuseRace cycles
-  // after the peer released an ACK covering it is taken as sent before the
-  // engine could see that ACK.
+  // timer has fired, then sends one cumulative ACK 0 to 1,500 cycles later.
+  // The timer starts with the flight's first segment, or with the last ACK
+  // when that ACK left bytes unacknowledged, so it has fired by a deadline
+  // the bench computes. The model takes the timeout there, because its
+  // go-back segment is dropped when the ACK passes it in the queue. The
+  // host refills the ring as soon as a completion reports the new snd_una,
+  // so a go-back read after that report would fetch the host's next bytes.
+  // The byte check of every segment and the ring-read check catch that.
   localparam int unsigned TxReuseRingLog2 = 15;
   localparam int unsigned TxReuseRings = 2;
   localparam int unsigned TxReuseTickCycles = 10;
-  localparam longint      TxReuseRace = 300;  // ingress and pipeline latency of an ACK, before a resend may start
+  localparam longint      TxReuseRace = 300;    // ingress and pipeline latency of an ACK
+  localparam longint      TxReuseFiring = 128;  // tick rounding, arm and firing latency of the timer
+
+  // timeout at its deadline
+  function automatic void tx_timeout_due(int unsigned number);
+    if (!tx_models[number].timeout()) return;
+    tx_conns[number].timeouts++;
+    tx_rto_log[number] = cycle;
+  endfunction
 
   task automatic test_tx_reuse();
     int unsigned     number;
     int unsigned     rto_ticks;
     longint          ring;
     longint          total;
-    int unsigned     timeouts_seen;
     longint unsigned flight_seen;
+    longint unsigned deadline;
     longint unsigned release_at;
+    longint unsigned released;
     longint unsigned begun;
     number = 21;
     ring = longint'(1) << TxReuseRingLog2;
@@ -1965,30 +1983,43 @@
     tx_install_all();
     tx_ring_check = 1'b1;
     tx_race_cycles = TxReuseRace;
+    tx_timer_timeouts = 1'b1;
     tx_conns[number].hold = 1'b1;
     tx_post(number, ring);
 
-    timeouts_seen = 0;
     flight_seen = 0;
+    deadline = 0;
     release_at = 0;
+    released = 0;
     begun = cycle;
     while ((tx_conns[number].posted < total || !tx_conn_delivered(number)) && cycle - begun < 1_000_000) begin
       @(negedge clk);
 
-      // one cumulative ACK for each flight, and for each timeout after the last one
+      // timer of a flight
       if (tx_flight_cycle.exists(number) && tx_flight_cycle[number] != flight_seen) begin
         flight_seen = tx_flight_cycle[number];
-        release_at = flight_seen + (rto_ticks + 1) * TxReuseTickCycles + $urandom_range(1500);
+        deadline = flight_seen;
+        if (released != 0 && released + TxReuseRace > deadline) deadline = released + TxReuseRace;
+        deadline += rto_ticks * TxReuseTickCycles + TxReuseFiring;
       end
-      if (tx_conns[number].timeouts != timeouts_seen) begin
-        timeouts_seen = tx_conns[number].timeouts;
-        if (release_at == 0) release_at = cycle + $urandom_range(1500);
+
+      // one cumulative ACK after each timeout
+      if (deadline != 0 && cycle >= deadline) begin
+        deadline = 0;
+        tx_timeout_due(number);
+        release_at = cycle + $urandom_range(1500);
       end
       // An ACK with nothing new is skipped, because the engine may count it as a duplicate where the model does not
       if (release_at != 0 && cycle >= release_at) begin
         release_at = 0;
         if (tx_held.exists(number)) tx_held[number].delete();
-        if (tx_conns[number].delivered > tx_conns[number].acked) tx_release_ack(number, tx_conns[number].delivered);
+        if (tx_conns[number].delivered > tx_conns[number].acked) begin
+          tx_release_ack(number, tx_conns[number].delivered);
+          released = cycle;
+          // an ACK below the highest byte sent restarts the timer
+          if (tx_conns[number].sent_end > tx_conns[number].acked)
+            deadline = released + TxReuseRace + rto_ticks * TxReuseTickCycles + TxReuseFiring;
+        end
       end
 
       // refill up to one ring above the reported snd_una
@@ -2003,7 +2034,7 @@
     if (tx_conns[number].posted < total || !tx_conn_delivered(number))
       tx_fail($sformatf("tx_reuse: %0d of %0d bytes acknowledged after %0d cycles", tx_conns[number].acked, total,
                         cycle - begun));
-    $display("[%0d] FIGURE tx_reuse RTO %0d ticks: %0d timeouts (%0d behind their ACK), %0d retransmissions, %0d stale ring reads",
+    $display("[%0d] FIGURE tx_reuse RTO %0d ticks: %0d timeouts (%0d go-backs behind their ACK), %0d retransmissions, %0d stale ring reads",
              cycle, rto_ticks, tx_conns[number].timeouts, tx_raced, tx_conns[number].retransmits, tx_stale_reads);
     if (tx_conns[number].timeouts == 0) tx_fail("tx_reuse: no timeout, so no go-back ran beside a refill");
 

@@ -275,10 +275,6 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   ACK, but a lone 100-byte segment is acknowledged 509 cycles after its confirmation with `DACK_TICKS` 1 of
   100 cycles (982 with 2 ticks in the four-port build), against the 232 and 332 that doc/interface.rst
   allows. Not traced further.
-- `toe/b100_tx_reuse`, `toe/b4x25_tx_reuse`: with the peer holding its ACK until the timeout, the engine
-  counts 13 retransmissions against the model's 7 and 12, RETRIEVE writes a cwnd below the model's, and
-  segments dropped because their bytes were acknowledged while queued leave gaps in the IP IDs, which the
-  bench checks although doc/interface.rst gives no IP ID rule. Not traced.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

@@ -1149,4 +1149,8 @@ Where requests meet
        ``DACK_TICKS`` plus one tick after the request), within 120 cycles plus 66 cycles for every other due
        ACK, or earlier when placement's sweep reaches it. The sweep releases it no later than 8 times the
        connection count cycles, plus 66 cycles for every other due ACK, after the confirmed sequence reaches
-       it. It never acknowledges past the confirmed sequence.
+       it. It never acknowledges past the confirmed sequence. The request is made before the write response
+       that confirms its ACK number, so with no other ACK due the first beat of the ACK reaches the MAC port at
+       most (``DACK_TICKS`` + 1) x ``TICK_CYCLES`` + 120 cycles after that response. When a data segment of the
+       connection leaves first with an ACK number at or above the request's, taken after the last request of
+       the connection, no pure ACK is sent for the request, unloaded.

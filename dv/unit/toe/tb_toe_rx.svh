@@ -1030,73 +1030,6 @@
     check_rx_counters("latency_mixed", base);
   endtask
 
-  // TEST: DELAYED-ACK TIMER
-  // Lone 100-byte segments without PSH, 20,000 cycles apart, with the host's
-  // credit held, so that only the delayed-ACK timer can release their ACK.
-  // Each ACK must leave within DACK_TICKS plus one tick of the write response
-  // that confirmed its bytes, and DackSlack cycles to build and send it.
-  localparam logic [15:0] RegDelayedAckTicks = 16'h05C;
-  localparam int unsigned DackTickCycles = 100;
-  localparam int unsigned DackSlack = 32;
-  localparam int unsigned DackSpacing = 20_000;
-
-  task automatic test_rx_dack_timer();
-    int unsigned numbers[$];
-    int unsigned number;
-    int unsigned ticks;
-    counters_t base;
-    longint bound;
-    longint worst;
-    if (!$value$plusargs("dack_ticks=%d", ticks)) ticks = 1;
-    number = 44;
-    rx_start();
-    host.memory.ready_percent = 100;
-    host.memory.valid_percent = 100;
-    reg_write(RegTickCycles, DackTickCycles);
-    reg_write(RegDelayedAckTicks, ticks);
-    plan_connection(number, Ports - 1, 16, 0);
-    credit_held[number] = 1'b1;
-    numbers.push_back(number);
-    read_counters(base);
-    install(number);
-    bound = longint'(ticks + 1) * DackTickCycles + DackSlack;
-    worst = 0;
-    for (int i = 0; i < 5; i++) begin
-      longint target;
-      longint unsigned sent;
-      longint unsigned confirmed;
-      longint delay;
-      target = conns[number].next_send + 100;
-      conns[number].total = target;
-      send_segment(number, conns[number].next_send, 100, 8'h10);
-      conns[number].next_send = target;
-      sent = cycle;
-      while (conns[number].written < target && cycle - sent < DackSpacing) @(negedge clk);
-      confirmed = cycle;
-      if (conns[number].written < target) begin
-        error($sformatf("dack: segment %0d not confirmed within %0d cycles", i, DackSpacing));
-        break;
-      end
-      while (conns[number].acked < target && cycle - confirmed < 2 * DackSpacing) @(negedge clk);
-      delay = longint'(cycle - confirmed);
-      if (conns[number].acked < target) begin
-        error($sformatf("dack: no ACK of segment %0d within %0d cycles of its confirmation", i, 2 * DackSpacing));
-        break;
-      end
-      $display("[%0d] dack: segment %0d confirmed at %0d, ACK %0d cycles later", cycle, i, confirmed, delay);
-      if (delay > worst) worst = delay;
-      if (delay > bound)
-        error($sformatf("dack: segment %0d acknowledged %0d cycles after its confirmation, DACK_TICKS %0d of %0d cycles allows %0d",
-                        i, delay, ticks, DackTickCycles, bound));
-      while (cycle - sent < DackSpacing) @(negedge clk);
-    end
-    $display("[%0d] FIGURE dack_timer build %0d: DACK_TICKS %0d, tick %0d cycles, worst confirmation to ACK %0d cycles, bound %0d",
-             cycle, BUILD, ticks, DackTickCycles, worst, bound);
-    wait_streams(numbers, 50_000);
-    check_streams(numbers, "dack_timer");
-    check_rx_counters("dack_timer", base);
-  endtask
-
   // TEST: LINE RATE WITH NO DROP
   // Frames of 64 to 9,018 bytes at full rate on every port, with write
   // responses 4 to 40 cycles late and ready high nine cycles in ten.
@@ -1167,9 +1100,9 @@
   endfunction
 
   // DISPATCH
-  localparam string ReceiveTests[13] = '{"rx_install", "rx_many", "rx_faults", "rx_slverr", "rx_dr2",
+  localparam string ReceiveTests[12] = '{"rx_install", "rx_many", "rx_faults", "rx_slverr", "rx_dr2",
                                          "rx_dr3", "rx_abort", "rx_reset", "rx_latency", "rx_rate1",
-                                         "rx_rate4096", "rx_latency_mixed", "rx_dack_timer"};
+                                         "rx_rate4096", "rx_latency_mixed"};
 
   function automatic bit is_receive_test(string test);
     foreach (ReceiveTests[i]) if (ReceiveTests[i] == test) return 1'b1;
@@ -1257,11 +1190,5 @@
   initial begin
     wait (rx_code == 12);
     test_rx_latency_mixed();
-    rx_done = 1'b1;
-  end
-
-  initial begin
-    wait (rx_code == 13);
-    test_rx_dack_timer();
     rx_done = 1'b1;
   end

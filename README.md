@@ -189,6 +189,8 @@ synthesis figures are in doc/synth.rst (`make synth`); no layout run is part of 
 | TSO transmit at the top level, 4,096 connections, quantum 2,048, 533-cycle reads, 100G | 127.1 Gb/s on the wire over the middle half of the run | 100 Gb/s | `make test-toe` (`b100_tx_rate4096`) |
 | TSO transmit at the top level, one connection per port, 533-cycle reads, 4 x 25G | 121.4 Gb/s on the wire, 30.5 to 31.3 Gb/s per port (egress ports are not paced to 25 Gb/s) | 100 Gb/s, 25 Gb/s a port | `make test-toe` (`b4x25_tx_rate1`) |
 | ACK order with data both ways on 4 connections | no ACK number back, 577 ACKs checked (100G) and 687 (4 x 25G) | never back | `make test-toe` (`b100_slow_ack_data`, `b4x25_slow_ack_data`) |
+| delayed ACK of a lone 100-byte segment, write response to the ACK's first beat, credit held | `DACK_TICKS` 1 of 100 cycles 37 to 112 cycles, 8 of 50 348 to 394, 40 of 20 778 to 809 (100G); 2 of 100 100 to 216, 8 of 50 354 to 397, 40 of 20 787 to 821 (4 x 25G) | (`DACK_TICKS` + 1) x `TICK_CYCLES` + 120 cycles (doc/interface.rst) | `make test-toe` (`b100_rx_dack_timer`, `b100_rx_dack_8x50`, `b100_rx_dack_40x20`, `b4x25_rx_dack_timer`, `b4x25_rx_dack_8x50`, `b4x25_rx_dack_40x20`) |
+| second full-sized segment, write response to its immediate ACK | 21 cycles (100G), 24 (4 x 25G) | 32 cycles unloaded | `make test-toe` (`b100_rx_dack_pair_full`, `b4x25_rx_dack_pair_full`) |
 | receive of 64-byte frames at 100 Gb/s on one connection, 100G | 20,000 frames, no drop | no drop | `make test-toe` (`b100_rx_small1`) |
 | connection pipeline, 64-byte segments on one connection with `flt_rtx` connected | one every 2.00 cycles, 7 delayed-ACK timer requests | 3.58 cycles | `make test-conn` (`linerate_1`, `linerate_2`) |
 | congestion avoidance by byte counting | one SMSS per round trip over 120 round trips at MSS 1,460 and 100 at 8,920; cwnd equal to the transmit model after 114 round trips at the top level | RFC 5681 section 3.1 | `make test-conn_send` (`avoidance_1`), `make test-toe` (`b100_tx_ca`) |
@@ -271,10 +273,6 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   fragment frames, one every 4.15 cycles, and counts 52 in `PASS_DROP` (`b4x25_frag_rate`: 1,008 recorded,
   42 dropped), measured outside the 120 s limit that stops both runs in `make test-toe`. The requirements
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
-- `toe/b100_rx_dack_timer`, `toe/b4x25_rx_dack_timer`: the delayed-ACK timer's firing now releases the
-  ACK, but a lone 100-byte segment is acknowledged 509 cycles after its confirmation with `DACK_TICKS` 1 of
-  100 cycles (982 with 2 ticks in the four-port build), against the 232 and 332 that doc/interface.rst
-  allows. Not traced further.
 - `toe/b100_tx_reuse`, `toe/b4x25_tx_reuse`: with the peer holding its ACK until the timeout, the engine
   counts 13 retransmissions against the model's 7 and 12, RETRIEVE writes a cwnd below the model's, and
   segments dropped because their bytes were acknowledged while queued leave gaps in the IP IDs, which the

@@ -1505,6 +1505,7 @@ module tb_toe #(
 `include "tb_toe_review.svh"
 `include "tb_toe_order.svh"
 `include "tb_toe_cmd.svh"
+`include "tb_toe_cut.svh"
 
   int unsigned base_code = 0;
   int unsigned base_frames;
@@ -1618,6 +1619,7 @@ module tb_toe #(
                    else if (is_review_test(test)) run_review_test(test, frames);
                    else if (is_order_test(test)) run_order_test(test);
                    else if (is_cmd_test(test)) run_cmd_test(test);
+                   else if (is_cut_test(test)) run_cut_test(test);
                    else error($sformatf("unknown test %s", test));
     endcase
     if (base_code != 0) wait (base_done);

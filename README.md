@@ -275,11 +275,11 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   42 dropped), measured outside the 120 s limit that stops both runs in `make test-toe`. The requirements
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
 - `toe/b100_tx_cut`, `toe/b4x25_tx_cut`: the peer acknowledges a go-back in steps of odd byte counts while
-  its segments are being read, and the host refills the send ring at every reported `snd_una`. A segment
-  whose reads were under way when `snd_una` passed into it is still read and sent whole, so it carries the
-  refill in place of bytes below the reported `snd_una` (six segments in the 100G run, one in the four-port
-  run), against the rule that send-ring bytes below a reported `snd_una` may be reused (doc/interface.rst,
-  Byte rings).
+  its segments are being read, and the host refills the send ring at every reported `snd_una`. Segmentation
+  now trims a segment that `snd_una` enters before the burst holding it is read, but these runs still see
+  go-back segments leave with refill bytes after `snd_una` passed them (four segments in the 100G run, two in
+  the four-port run), against the rule that send-ring bytes below a reported `snd_una` may be reused
+  (doc/interface.rst, Byte rings). Not traced.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

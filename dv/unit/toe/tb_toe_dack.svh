@@ -3,7 +3,6 @@
   // releases an ACK. The reference model names the ACK each segment owes, and
   // every TCP frame of the connection is logged with the cycle of its first
   // beat at the MAC port.
-  localparam logic [15:0] RegDelayedAckTicks = 16'h05C;
   localparam int unsigned DackConn = 44;
   localparam int unsigned DackReleaseCycles = 120;   // after the later of confirmation and expiry
   localparam int unsigned DackImmediateCycles = 32;  // after the write response, unloaded
@@ -277,13 +276,13 @@
     clear_model();
     host.memory.ready_percent = 100;
     host.memory.valid_percent = 100;
-    reg_write(RegDelayedAckTicks, dack_ticks);
+    reg_write(RegDackTicks, dack_ticks);
     begin
       logic [31:0] value;
       reg_read(RegTickCycles, value);
       if (value != dack_tick_cycles) error($sformatf("%s: TICK_CYCLES reads %0d, %0d was written", label, value,
                                                      dack_tick_cycles));
-      reg_read(RegDelayedAckTicks, value);
+      reg_read(RegDackTicks, value);
       if (value != dack_ticks) error($sformatf("%s: DACK_TICKS reads %0d, %0d was written", label, value, dack_ticks));
     end
     plan_connection(DackConn, Ports - 1, 16, 0);

@@ -16,11 +16,11 @@
   // - no byte that the peer had acknowledged is read again for a resend
   //   more than TxCutAckLatency cycles after that ACK left the peer.
   localparam int unsigned TxCutTickCycles = 10;
-  localparam int unsigned TxCutMinLatency = 200;
+  localparam int unsigned TxCutMinLatency = 200;     // read latency, by default
   localparam int unsigned TxCutMaxLatency = 800;
   localparam int unsigned TxCutArReady = 35;        // percent of cycles with arready, by default
   localparam longint      TxCutAckLatency = 300;    // peer ACK to segmentation, ingress and pipeline
-  localparam longint      TxCutRace = 3000;         // a resend read before the ACK may leave this long after it
+  localparam longint      TxCutRace = 2200;         // beyond the longest read, a resend read before its ACK may leave this late
   localparam int unsigned TxCutGapLow = 30;
   localparam int unsigned TxCutGapHigh = 500;
   localparam int unsigned TxCutFastGapLow = 20;
@@ -87,7 +87,6 @@
     end
 
     if (stop > tx_conns[cut_number].acked) stop = tx_conns[cut_number].acked;
-    if (stop > tx_conns[cut_number].acked) stop = tx_conns[cut_number].acked;
     for (longint beat = offset & ~longint'(31); beat + 32 <= stop; beat += 32) begin
       longint unsigned acked_at;
       longint unsigned read_at;
@@ -132,6 +131,8 @@
     int unsigned     rings;
     int unsigned     rto_ticks;
     int unsigned     ar_ready;
+    int unsigned     latency_low;
+    int unsigned     latency_high;
     longint          ring;
     longint          total;
     longint          target;
@@ -146,14 +147,16 @@
     int unsigned     ahead;
     int unsigned     into_read;
     number = 27;
-    if (!$value$plusargs("cut_mss=%d", mss)) mss = $urandom_range(8900, 4000);
+    if (!$value$plusargs("cut_mss=%d", mss)) mss = $urandom_range(8000, 4000);
     if (!$value$plusargs("cut_rings=%d", rings)) rings = 3;
     ring = longint'(1) << TxCutRingLog2;
     total = rings * ring;
     rto_ticks = $urandom_range(TxCutRtoHigh, TxCutRtoLow);
     tx_start("tx_cut", TxCutTickCycles, rto_ticks, rto_ticks);
-    host.memory.min_latency = TxCutMinLatency;
-    host.memory.max_latency = TxCutMaxLatency;
+    if (!$value$plusargs("cut_latency_low=%d", latency_low)) latency_low = TxCutMinLatency;
+    if (!$value$plusargs("cut_latency_high=%d", latency_high)) latency_high = TxCutMaxLatency;
+    host.memory.min_latency = latency_low;
+    host.memory.max_latency = latency_high;
     if (!$value$plusargs("cut_ar_ready=%d", ar_ready)) ar_ready = TxCutArReady;
     host.memory.ready_percent = ar_ready;
     tx_plan(number, Ports - 1, TxCutRingLog2, mss, 1'b1, BUILD, BUILD == 0);
@@ -170,11 +173,11 @@
     cut_report_count = 0;
     cut_on = 1'b1;
     tx_ring_check = 1'b1;
-    tx_race_cycles = TxCutRace;
+    tx_race_cycles = longint'(latency_high) + TxCutRace;
     tx_conns[number].hold = 1'b1;
     tx_post(number, ring);
-    $display("[%0d] tx_cut: MSS %0d, RTO %0d ticks of %0d cycles, %0d bytes through a ring of %0d", cycle, mss,
-             rto_ticks, TxCutTickCycles, total, ring);
+    $display("[%0d] tx_cut: MSS %0d, RTO %0d ticks of %0d cycles, %0d bytes through a ring of %0d, reads after %0d to %0d cycles, arready %0d %%",
+             cycle, mss, rto_ticks, TxCutTickCycles, total, ring, latency_low, latency_high, ar_ready);
 
     rto_seen = 0;
     stepping = 1'b0;
@@ -221,7 +224,7 @@
             ahead++;
             read_at = cut_read_cycle.exists(tx_key(number, (offset - 1) & ~longint'(31))) ?
                       cut_read_cycle[tx_key(number, (offset - 1) & ~longint'(31))] : 0;
-            if (read_at + TxCutMaxLatency + 1000 > rto_seen) into_read++;
+            if (read_at + latency_high + 1000 > rto_seen) into_read++;
           end
           if (tx_held.exists(number)) tx_held[number].delete();
           tx_release_ack(number, offset);

@@ -281,9 +281,9 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   bench checks although doc/interface.rst gives no IP ID rule. Not traced.
 - `toe/b100_tx_cut`, `toe/b4x25_tx_cut`: the peer acknowledges a go-back in steps of odd byte counts while
   its segments are being read, and the host refills the send ring at every reported `snd_una`. A segment
-  whose reads were under way when `snd_una` passed into it is still read and sent whole, so it carries the
-  refill in place of bytes below the reported `snd_una` (six segments in the 100G run, one in the four-port
-  run), against the rule that send-ring bytes below a reported `snd_una` may be reused (doc/interface.rst,
+  that was cut, or whose reads were under way, when `snd_una` passed into it is still read and sent whole.
+  The 100G run issues 3 reads below a reported `snd_una` and sends 2 segments that carry the refill, and the
+  four-port run issues 11 such reads and sends 2 such segments, against the rule that send-ring bytes below a reported `snd_una` may be reused (doc/interface.rst,
   Byte rings).
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.

@@ -275,11 +275,10 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   42 dropped), measured outside the 120 s limit that stops both runs in `make test-toe`. The requirements
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
 - `toe/b100_tx_cut`, `toe/b4x25_tx_cut`: the peer acknowledges a go-back in steps of odd byte counts while
-  its segments are being read, and the host refills the send ring at every reported `snd_una`. A segment
-  that was cut, or whose reads were under way, when `snd_una` passed into it is still read and sent whole.
-  The 100G run issues 3 reads below a reported `snd_una` and sends 2 segments that carry the refill, and the
-  four-port run issues 11 such reads and sends 2 such segments, against the rule that send-ring bytes below a reported `snd_una` may be reused (doc/interface.rst,
-  Byte rings).
+  its segments are being read, and the host refills the send ring at every reported `snd_una`. Segments
+  that `snd_una` enters while they are read leave with a wrong TCP checksum (two in each run), the four-port
+  run reads two send-ring beats below a `snd_una` already reported, and segments read whole before a report
+  leave whole after it (three in the 100G run, one in the four-port run). Not traced.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

@@ -760,8 +760,11 @@ the host's credit and the credit plus the ring size, and advertises that free sp
 The host writes send data and then the connection's ``SEND_TAIL``. Send-ring bytes below snd_una, reported
 in receive completions, may be reused. After the report the engine reads no 32-byte beat of the send ring
 that lies wholly below that snd_una, and sends no byte below it that a read requested after the report
-brought in. A segment whose bytes at snd_una were all requested before the report is still sent whole, and
-the peer discards its bytes below snd_una as already received. The engine reads the send ring in whole 32-byte beats, so it may read up to 31
+brought in. No segment that starts at a MAC port more than N cycles after the completion's write carries a
+byte below that snd_una. N is 640 cycles in the 100G build and 4,200 in the four-port build. Cycles in which
+the MAC port holds tready low do not count, and every pure ACK, and for new data every retransmission, that
+starts on the port in between adds its length in words. A segment that the report enters is then sent from
+snd_una, with the IP ID it has when sent whole. The engine reads the send ring in whole 32-byte beats, so it may read up to 31
 bytes before the first and after the last byte it sends, always inside the ring, and ignores them.
 
 Command completion

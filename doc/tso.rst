@@ -38,6 +38,9 @@ The file list is ``rtl/tso/flt_tso.f``:
      - cuts a grant into segments and issues the reads
    * - ``flt_tso_land``
      - writes read data into the buffer and sums each segment's payload
+   * - ``flt_tso_front``
+     - trims a segment that ``snd_una`` has entered after it was read, with
+       the sum of the bytes it no longer sends (see `Trims at emission`_)
    * - ``flt_tso_emit``
      - decides each segment, patches its header and streams the frame
    * - ``flt_tso_drain``
@@ -337,13 +340,15 @@ of its connection. We use the value as follows:
   sequence number to ``snd_una``, shortens it to match and moves its first
   byte sent to the lane of ``snd_una``. The segment keeps its index, so its
   IP ID does not change, and it keeps its buffer beats.
-* Emission drops a segment that ``snd_una`` has passed whole when it is
-  decided, which is two cycles after the report at the earliest.
+* Emission drops a segment that ``snd_una`` has passed whole, and sends a
+  segment that ``snd_una`` has entered from ``snd_una`` (see `Trims at
+  emission`_). Every decision made four cycles or more after a report
+  follows it.
 
 The rule is therefore that no burst whose first beat lies wholly below the
 known ``snd_una`` is read, and no segment sends a byte below it that a read
-issued after the report brought in. A segment whose bytes at ``snd_una`` were all
-requested before the report is sent as it was read.
+issued after the report brought in. No segment decided four cycles or more
+after the report sends a byte below it.
 
 A request not yet taken is withdrawn when its burst is no longer to be read,
 or when ``snd_una`` moves into it, and the burst is then checked again.
@@ -361,6 +366,34 @@ therefore starts again with the first beat at or past that byte to land,
 which is always read after the trim, and masks the lanes below it. The
 landing keeps counting every beat of the segment as cut, so the segment is
 ready only once the beats read before the trim have returned too.
+
+Trims at emission
+~~~~~~~~~~~~~~~~~
+
+A report can enter a segment whose bytes at ``snd_una`` were requested
+before it, or have landed already. ``flt_tso_front`` trims such a segment
+when it is decided. Three registered stages follow the segment next in
+decision order: they take the ``snd_una`` of its grant, subtract its first
+byte sent, and test whether the difference lies inside it. A result counts
+only when all three stages saw the same slot and the same first byte, and
+every decision waits for one.
+
+When ``snd_una`` lies inside a segment that has landed, the unit reads the
+beats from the first byte sent up to ``snd_una`` back from the transmit
+buffer, one beat per cycle in the cycles that the frame stream leaves the
+read port free, and sums them by buffer lane in an ``flt_csum_acc`` with the
+lanes outside that range masked. The segment's payload sum plus the
+complement of this front sum is the payload sum of the bytes from
+``snd_una`` on. The segment is then decided with sequence number
+``snd_una``, its length cut to match and its first byte sent at the lane of
+``snd_una``, which also sets the byte swap of the sum. It keeps its index,
+so its IP ID does not change, and the IP length follows the new length. The
+``tso_sent_t`` record carries the new sequence number.
+
+If ``snd_una`` moves again before the decision, the front is summed again
+for the new value. A segment that nothing has entered is not delayed. A
+trimmed one is decided one cycle per front beat plus five cycles after the
+stream frees the read port, so the trim costs cycles only where it is made.
 
 Segments sent
 -------------
@@ -470,8 +503,8 @@ is never 0xFFFF.
    * - cycle
      - work
    * - d
-     - decision (send, drop, or report an error), header table read, ACK
-       lookup
+     - decision (send, drop, or report an error) once the check of
+       ``snd_una`` holds this segment, header table read, ACK lookup
    * - d+1
      - TCP length, IP ID, payload sum swap
    * - d+2
@@ -880,7 +913,10 @@ Every frame started on either output must be followed by its record on
 first-beat order, with ready at 70 percent (20 in the random phase). After a
 ``snd_una`` report, no burst whose first beat lies wholly below it may be taken
 eight cycles or more after the report, and no segment that it passes whole
-may start more than 600 cycles after it. In the phase that sets it, the
+may start more than 600 cycles after it. No frame whose first beat is taken
+more than 400 cycles with its path's output ready after a report may hold a
+byte below it, because the frames decided before the report are at most the
+one prepared and those ahead of it in the output queue. In the phase that sets it, the
 memory model stands in for a host that writes the 64 KiB below each reported
 ``snd_una`` again: a read taken eight cycles or more after the report returns
 other bytes there, so any of them in a frame fails the byte compare.
@@ -951,6 +987,14 @@ other bytes there, so any of them in a frame fails the byte compare.
        below each; latency 533 to 733 cycles, AR ready 60 percent
      - the read and frame rules above, and at least one segment sent from
        a report inside it
+   * - front
+     - two rounds on an IPv6 connection at MSS 8,920 and an IPv4 one at MSS
+       1,460: two segments of one connection decided ahead of a grant of
+       the other, the output stopped while the grant lands and reports step
+       into its first and third segments, then reports into later segments
+       while the frames stream
+     - the frame rules above, and a segment sent from a report inside it
+       in each round
    * - cancel reads
      - a new generation on each path while 64 KiB grants of MSS 8,920 and
        1,460 are reading

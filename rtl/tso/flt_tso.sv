@@ -745,6 +745,7 @@ module flt_tso #(
   // EMISSION
   logic emit_valid;
   logic emit_ready;
+  seq_t start_seq;
 
   flt_tso_emit #(
       .ack_answer_t(ack_answer_t),
@@ -780,9 +781,12 @@ module flt_tso #(
       .status_i           (emit_status),
       .check_grant_o      (check_grant),
       .cancelled_i        (cancel_q[check_grant] || seg_acked_q[drop_slot]),
+      .una_known_i        (slot_una_known_q[check_grant]),
+      .una_i              (slot_una_q[check_grant]),
       .pause_conn_o       (pause_conn),
       .pause_o            (pause_set),
       .hdr_rd_en_o        (hdr_rd_en),
+      .hdr_rd_seq_o       (start_seq),
       .hdr_rd_addr_o      (hdr_rd_addr),
       .hdr_rd_data_i      (hdr_rd_data),
       .buf_rd_en_o        (buf_rd_en),
@@ -816,7 +820,7 @@ module flt_tso #(
   always_comb begin
     start_in            = '0;
     start_in.conn       = seg_q[drop_slot].conn;
-    start_in.seq        = seg_q[drop_slot].seq;
+    start_in.seq        = start_seq;
     start_in.seq_end    = seg_end_q[drop_slot];
     start_in.retransmit = 1'b0;
   end

@@ -17,6 +17,10 @@ module flt_tso_emit #(
     output flt_pkg::conn_id_t pause_conn_o,
     output logic pause_o,  // pause the connection
 
+    // SND_UNA OF THAT GRANT
+    input logic          una_known_i,
+    input flt_pkg::seq_t una_i,
+
     // ACK NUMBER AND WINDOW FROM PLACEMENT
     input  logic               ack_lookup_ready_i,  // the lookup port is free in this cycle
     output logic               ack_lookup_valid_o,
@@ -47,7 +51,8 @@ module flt_tso_emit #(
     input logic               [15:0] passed_part_i,
 
     // HEADER TABLE READ
-    output logic                                                   hdr_rd_en_o,
+    output logic                                                   hdr_rd_en_o,    // segment sent
+    output flt_pkg::seq_t                                          hdr_rd_seq_o,   // its first byte
     output logic                  [flt_tso_pkg::GrantSlotBits-1:0] hdr_rd_addr_o,
     input  flt_tso_pkg::tso_hdr_t                                  hdr_rd_data_i,
 
@@ -127,10 +132,24 @@ module flt_tso_emit #(
   assign check_grant_o = head.grant;
   assign pause_conn_o = head.conn.id;
 
+  // A segment that snd_una has entered waits for the sum of the bytes below
+  // it, and a drop waits for nothing.
+  logic            front_checked;
+  logic            front_trim;
+  logic            front_ready;
+  tso_seg_t        front_seg;
+  logic     [15:0] front_sum;
+  logic            head_drop;
+  logic            head_wait;
+
+  assign head_drop = head_status.error || cancelled_i;
+  assign head_wait = !front_checked || front_trim && !front_ready;
+
   assign decide   = seg_valid_i[prep_slot_q] && head_status.ready && !prep_busy && !prepared_q
                     && ack_lookup_ready_i && sent_room
-                    && (err_in_ready || !head_status.error || cancelled_i);
-  assign drop = decide && (head_status.error || cancelled_i);
+                    && (err_in_ready || !head_status.error || cancelled_i)
+                    && (head_drop || !head_wait);
+  assign drop = decide && head_drop;
   assign launch = decide && !drop;
   assign err_push = drop && head_status.error && !cancelled_i;
   assign pause_o = err_push;
@@ -167,8 +186,34 @@ module flt_tso_emit #(
       .count_o    ()
   );
 
-  assign hdr_rd_en_o        = launch;
-  assign hdr_rd_addr_o      = head.grant;
+  assign hdr_rd_en_o   = launch;
+  assign hdr_rd_addr_o = head.grant;
+  assign hdr_rd_seq_o  = front_trim ? front_seg.seq : head.seq;
+
+  // FRONT TRIM
+  logic       front_rd_en;
+  buf_index_t front_rd_addr;
+  logic       read_now;
+
+  flt_tso_front u_front (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .head_slot_i  (prep_slot_q),
+      .head_i       (head),
+      .head_ready_i (seg_valid_i[prep_slot_q] && head_status.ready && !head_drop),
+      .head_sum_i   (head_status.sum),
+      .una_known_i  (una_known_i),
+      .una_i        (una_i),
+      .port_free_i  (!read_now),
+      .buf_rd_en_o  (front_rd_en),
+      .buf_rd_addr_o(front_rd_addr),
+      .buf_rd_data_i(buf_rd_data_i),
+      .checked_o    (front_checked),
+      .trim_o       (front_trim),
+      .trim_ready_o (front_ready),
+      .trimmed_o    (front_seg),
+      .trimmed_sum_o(front_sum)
+  );
 
   assign ack_lookup_valid_o = launch;
   assign ack_lookup_o       = head.conn;
@@ -182,11 +227,11 @@ module flt_tso_emit #(
 
   always_ff @(posedge clk_i) begin
     if (launch) begin
-      p1_seg_q     <= head;
+      p1_seg_q     <= front_trim ? front_seg : head;
       p1_slot_q    <= prep_slot_q;
-      p1_payload_q <= head_status.sum;
+      p1_payload_q <= front_trim ? front_sum : head_status.sum;
       // An odd first lane puts every payload byte in the other half of its word
-      p1_swap_q    <= head.send_lane[0];
+      p1_swap_q    <= front_trim ? front_seg.send_lane[0] : head.send_lane[0];
     end
   end
 
@@ -679,7 +724,6 @@ module flt_tso_emit #(
   logic                           credit;
   logic                           issue;
   logic                           issue_last;
-  logic                           read_now;
   logic                           start;
 
   assign credit           = 32'(out_count) + 32'(s1_valid_q) < OutDepth;
@@ -724,8 +768,8 @@ module flt_tso_emit #(
     end
   end
 
-  assign buf_rd_en_o       = read_now;
-  assign buf_rd_addr_o     = buf_start_q + buf_index_t'(source_q);
+  assign buf_rd_en_o       = read_now || front_rd_en;
+  assign buf_rd_addr_o     = read_now ? buf_start_q + buf_index_t'(source_q) : front_rd_addr;
 
   assign sent_slot_valid_o = issue_last;
   assign sent_slot_o       = slot_q;

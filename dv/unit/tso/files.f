@@ -1,3 +1,4 @@
++incdir+dv/unit/tso
 -f rtl/axi/flt_axi.f
 -f rtl/tso/flt_tso.f
 dv/model/flt_ref_pkg.sv

@@ -1124,6 +1124,7 @@ module tb_tso #(
     conns[c].frames++;
 
     fill_start(on_retx, e.grant.conn, seq, payload);
+    check_front(c, on_retx, seq, payload);
     if (una_at.exists(
             c
         ) && $signed(
@@ -2442,6 +2443,7 @@ module tb_tso #(
     sent_ready_percent = 70;
     phase_acked();
     phase_acked_inside();
+    phase_front();
     phase_cancel_reads();
     phase_retrieve();
     phase_reset();
@@ -2450,6 +2452,8 @@ module tb_tso #(
     measure("IPv4 MSS 1460 timestamps", 0, 0, 1, 1460, 16);
     measure("IPv6 two tags MSS 8920 timestamps", 1, 2, 1, 8920, 12);
   endtask
+
+`include "tb_tso_front.svh"
 
   // MAIN
   initial begin

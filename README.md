@@ -132,8 +132,8 @@ write responses, reported in receive completions and acknowledged on the wire.
   exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments have
   left their MAC ports and its send-ring reads have returned, and a cancelled grant issues no further reads.
   Segmentation trims or skips granted bytes that a reported `snd_una` has passed, reads no send-ring beat
-  below it, starts a segment that it enters at `snd_una` when the bytes there are still to be read, drops a
-  segment acknowledged whole, and reports every segment it starts (`tso_sent_t`). RETRIEVE writes back the end of the last
+  below it, starts a segment that it enters at `snd_una` (summing the bytes below `snd_una` back out of the
+  transmit buffer when they were read before the report), drops a segment acknowledged whole, and reports every segment it starts (`tso_sent_t`). RETRIEVE writes back the end of the last
   segment started, including those that start while segmentation drains. Grants are whole segments unless they reach the
   send tail (sender silly-window avoidance). A
   send-ring read error pauses its connection and writes a TX_ERROR receive completion. Per-connection

@@ -2132,6 +2132,79 @@ module tb_tso #(
     if (frames_trimmed == trimmed_before) fail("no segment started at a report inside it");
   endtask
 
+  // snd_una reported every 20 to 500 cycles at an odd offset from two MSS
+  // below the last read to half an MSS past it, or stepped by an odd count
+  // when the reads are behind it. Reads wait 400 to 1,500 cycles behind an
+  // address channel that is ready in 12 % of cycles, so most reports land in
+  // segments that are cut and partly read. The host writes the ring again
+  // below each report.
+  task automatic phase_acked_steps();
+    int   list           [2] = '{95, 96};
+    int   mss            [2] = '{8000, 6001};
+    seq_t una            [2];
+    seq_t grant_end      [2]                 [$];
+    seq_t single_una;
+    int   trimmed_before;
+    $display("phase acked steps");
+    set_traffic(90, 90, 12, 90, 400, 1100);
+    install(95, 1, 0, 1, mss[0], 20, 0);
+    install(96, 0, 1, 1, mss[1], 20, 0);
+    foreach (list[k]) begin
+      una[k] = conns[list[k]].next_seq;
+      report_una(list[k], una[k]);
+    end
+    for (int i = 0; i < 6; i++) begin
+      foreach (list[k]) begin
+        add_grant(list[k], 8 * mss[k]);
+        grant_end[k].push_back(conns[list[k]].next_seq);
+      end
+    end
+    reuse_on = 1;
+    trimmed_before = frames_trimmed;
+    repeat (1000) @(posedge clk);
+    for (int r = 0; r < 400; r++) begin
+      int   k;
+      seq_t next;
+      k = $urandom_range(1);
+      repeat ($urandom_range(20, 500)) @(posedge clk);
+      if (!read_end.exists(list[k])) continue;
+      while (grant_end[k].size() > 1 && $signed(
+          grant_end[k][0] - read_end[list[k]]
+      ) < 0)
+      void'(grant_end[k].pop_front());
+      next = read_end[list[k]] - 32'(2 * mss[k]) + 32'(2 * $urandom_range(mss[k] + mss[k] / 4) + 1);
+      if ($signed(next - una[k]) <= 0) next = una[k] + 32'(2 * $urandom_range(mss[k] / 8) + 1);
+      if ($signed(next - grant_end[k][0]) >= 0) continue;
+      una[k] = next;
+      report_una(list[k], next);
+    end
+    wait_drained("acked in steps");
+
+    // One segment a grant, as the four-port build grants, so that a report
+    // may pass grants in the queue, in intake and in the issue stage at once
+    install(97, 0, 0, 1, mss[1], 20, 0);
+    single_una = conns[97].next_seq;
+    report_una(97, single_una);
+    for (int i = 0; i < 40; i++) add_grant(97, mss[1]);
+    repeat (1000) @(posedge clk);
+    for (int r = 0; r < 60; r++) begin
+      seq_t next;
+      repeat ($urandom_range(20, 500)) @(posedge clk);
+      if (!read_end.exists(97)) continue;
+      next = read_end[97] - 32'(2 * mss[1]) + 32'(2 * $urandom_range(2 * mss[1]) + 1);
+      if ($signed(next - single_una) <= 0)
+        next = single_una + 32'(2 * $urandom_range(mss[1] / 8) + 1);
+      if ($signed(next - conns[97].next_seq) >= 0) break;
+      single_una = next;
+      report_una(97, next);
+    end
+    wait_drained("acked in steps, one segment a grant");
+    reuse_on = 0;
+    mem.reused.delete();
+    $display("  %0d segments started at a report inside them", frames_trimmed - trimmed_before);
+    if (frames_trimmed == trimmed_before) fail("no segment started at a report inside it");
+  endtask
+
   // Context writes of a new generation while reads of 64 KiB grants are in
   // flight on both paths. No read of either ring may be taken after its
   // write, and the done pulse waits for the reads taken before it.
@@ -2470,6 +2543,9 @@ module tb_tso #(
     else if ($test$plusargs("overtake")) begin
       phase_overtake();
       phase_random(60, 8);
+    end else if ($test$plusargs("acked_steps")) begin
+      sent_ready_percent = 70;
+      phase_acked_steps();
     end else if ($test$plusargs("mac_drain")) begin
       mac_delay = 300;
       phase_errors();

@@ -276,10 +276,10 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
 - `toe/b100_tx_cut`, `toe/b4x25_tx_cut`: the peer acknowledges a go-back in steps of odd byte counts while
   its segments are being read, and the host refills the send ring at every reported `snd_una`. A segment
-  that was cut, or whose reads were under way, when `snd_una` passed into it is still read and sent whole.
-  The 100G run issues 3 reads below a reported `snd_una` and sends 2 segments that carry the refill, and the
-  four-port run issues 11 such reads and sends 2 such segments, against the rule that send-ring bytes below a reported `snd_una` may be reused (doc/interface.rst,
-  Byte rings).
+  whose reads were all issued before `snd_una` passed into it is still sent whole, and reads that return after
+  the refill bring the new bytes into it (2 such segments in each run). In the four-port run 2 reads that
+  `flt_axi` took just before a report leave its AR skid buffer after the completion that carries it, while
+  `arready` is low. Both break the Byte rings rule of doc/interface.rst.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

@@ -275,10 +275,11 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   42 dropped), measured outside the 120 s limit that stops both runs in `make test-toe`. The requirements
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
 - `toe/b100_tx_cut`, `toe/b4x25_tx_cut`: the peer acknowledges a go-back in steps of odd byte counts while
-  its segments are being read, and the host refills the send ring at every reported `snd_una`. Segments
-  that `snd_una` enters while they are read leave with a wrong TCP checksum (two in each run), the four-port
-  run reads two send-ring beats below a `snd_una` already reported, and segments read whole before a report
-  leave whole after it (three in the 100G run, one in the four-port run). Not traced.
+  its segments are being read, and the host refills the send ring at every reported `snd_una`. A segment
+  whose reads were all issued before `snd_una` passed into it is still sent whole, and reads that return after
+  the refill bring the new bytes into it (2 such segments in each run). In the four-port run 2 reads that
+  `flt_axi` took just before a report leave its AR skid buffer after the completion that carries it, while
+  `arready` is low. Both break the Byte rings rule of doc/interface.rst.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

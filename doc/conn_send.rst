@@ -296,15 +296,20 @@ sent (see Segments sent).
 
 A retransmit grant sends from ``snd_una``:
 
-- with a nonzero window and data in flight, ``min(SMSS, FlightSize)`` bytes,
-  with ``retransmit``,
+- in recovery, with a nonzero window and data in flight, ``min(SMSS,
+  FlightSize)`` bytes, with ``retransmit``,
 - with a zero window and unacknowledged data, a one-byte probe. With data in
   flight the probe is the byte at ``snd_una`` (with ``retransmit``). With
   nothing in flight it is the byte at ``snd_nxt``, ``snd_nxt`` advances by
   one and ``probe_new_o`` is set,
 - otherwise nothing.
 
-A retransmit grant does not touch the RTO and ignores the budget.
+A retransmit grant does not touch the RTO and ignores the budget. Outside
+recovery it sends only a probe. A resend asked for by a duplicate or partial
+ACK can wait for its grant while a full ACK ends recovery, or while a
+timeout starts the go-back, and it is then dropped. After a full ACK the
+segment at ``snd_una`` is not known to be lost, and after a timeout the
+go-back already sends it.
 
 Segments sent (SEND_SENT)
 -------------------------
@@ -370,8 +375,8 @@ The cases worth naming:
      - ignored, nothing is in flight
    * - an RTO firing after a rearm that it passed in ``flt_rtx``
      - acted on, which costs one spurious go-back
-   * - retransmit grant after a full ACK
-     - sends nothing if nothing is in flight
+   * - retransmit grant after a full ACK or a timeout
+     - sends nothing
    * - doorbell behind ``send_tail``
      - ignored
    * - an ACK of every byte sent, then the record of the next segment
@@ -416,7 +421,9 @@ state back into the next event, so a fault in the unit cannot mask itself.
        first segment sent and not by the grant, kept by the next one,
        restarted by an ACK of new data, stopped by an ACK of every byte sent
        and started again by the next segment, a record below ``snd_una``, and
-       a go-back with ``recover`` at ``snd_max``. Each step is also checked
+       a go-back with ``recover`` at ``snd_max``. A retransmit grant that comes
+       after a full ACK, and one that comes after a timeout in recovery, both
+       sending nothing. Each step is also checked
        against values worked by hand.
    * - random_1, random_2
      - 200,000 events in sequences of 20 to 400 on random connections, some

@@ -1040,7 +1040,8 @@ when ``CTRL.ENABLE`` is set. The timer starts when a segment with data leaves wh
 is unacknowledged, restarts with every ACK of new data and stops when every byte sent is acknowledged. A
 retransmission timeout moves snd_nxt back to snd_una and sends the data again as new data in slow start. A
 fast retransmission resends the first unacknowledged segment, and recovery ends with the first ACK of every
-byte that had been sent when it began. While
+byte that had been sent when it began. A fast retransmission that is not yet granted when recovery ends,
+or when a timeout comes, is not sent. While
 the peer's window is zero and data is posted, one-byte probes are sent. The first goes ``PERSIST_TICKS``
 after the window closed, and each later interval is twice the one before, up to ``RTO_MAX`` (or
 ``PERSIST_TICKS`` itself when that is larger), as RFC 9293 section 3.8.6.1 asks. A window that opens ends

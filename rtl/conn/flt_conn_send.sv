@@ -466,6 +466,8 @@ module flt_conn_send (
         end
       end
 
+      // A resend waiting for its grant is dropped when recovery ended before it, because a full ACK
+      // or a timeout has taken over from it
       SEND_RETX: begin
         grant_seq_o = st.snd_una;
         if (probe && check_q.flight == '0) begin
@@ -476,7 +478,7 @@ module flt_conn_send (
         end else if (probe) begin
           grant_bytes_o    = 17'd1;
           rtx_o.retransmit = 1'b1;
-        end else if (!check_q.wnd_zero && check_q.flight != '0) begin
+        end else if (st.in_recovery && !check_q.wnd_zero && check_q.flight != '0) begin
           grant_bytes_o    = flight_short ? 17'(check_q.flight) : 17'(st.mss);
           rtx_o.retransmit = 1'b1;
         end

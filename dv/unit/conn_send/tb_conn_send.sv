@@ -437,6 +437,34 @@ module tb_conn_send;
     expect_flag("RTO with nothing in flight is ignored", expected.timeout, 0);
     settle();
 
+    // A resend whose grant comes after recovery ended sends nothing, because a full ACK or the go-back
+    // of a timeout has taken over from it
+    current = base_state(10000, 30000, 50000, 60000, 20000, 64000, 1000);
+    current.snd_max = 30000;
+    current.recover = 5000;
+    repeat (3) step(ev(SEND_ACK, 10000, 60000));
+    expect_flag("resend asked for", expected.wake_retx, 1);
+    step(ev(SEND_ACK, 30000, 60000));
+    expect_flag("full ACK before the grant", current.in_recovery, 0);
+    step(ev(SEND_TAIL, 0, 0, 1, 60000));
+    step(ev(SEND_GRANT));
+    expect_value("new data after the full ACK", expected.bytes, 2000);
+    step(ev(SEND_RETX));
+    expect_value("no resend of the bytes after a full ACK", expected.bytes, 0);
+    expect_flag("no request for an empty resend", expected.rtx_valid, 0);
+    settle();
+    current = base_state(10000, 30000, 50000, 60000, 20000, 64000, 1000);
+    current.recover = 5000;
+    repeat (3) step(ev(SEND_ACK, 10000, 60000));
+    expect_flag("recovery before the timeout", current.in_recovery, 1);
+    step(ev(SEND_RTO));
+    expect_value("go-back after the timeout", current.snd_nxt, 10000);
+    step(ev(SEND_GRANT));
+    expect_value("go-back segment", expected.bytes, 1000);
+    step(ev(SEND_RETX));
+    expect_value("no second copy on the retransmission path", expected.bytes, 0);
+    settle();
+
     // Zero window, persist and probes
     current = base_state(1000, 1000, 1000, 0, 20000, 64000, 1000);
     step(ev(SEND_TAIL, 0, 0, 1, 5000));

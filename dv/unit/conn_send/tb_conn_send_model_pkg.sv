@@ -223,7 +223,7 @@ package tb_conn_send_model_pkg;
           end else begin
             r.rtx.retransmit = 1'b1;
           end
-        end else if (s.snd_wnd != 0 && flight != 0) begin
+        end else if (s.in_recovery && s.snd_wnd != 0 && flight != 0) begin
           r.bytes = int'(min2(flight, mss));
           r.rtx.retransmit = 1'b1;
         end

@@ -964,8 +964,8 @@ merged state.
      - none, see below (it travels as EV_TIMER with its own flag)
    * - segment sent
      - sent
-     - SEND_SENT with ``seq_end`` of the record in ``seq`` (it travels as
-       EV_TIMER with its own flag)
+     - SEND_SENT with ``seq_end`` of the record in ``seq`` and its first
+       sequence number in ``ack`` (it travels as EV_TIMER with its own flag)
    * - EV_SEND_TAIL
      - other event
      - SEND_TAIL with the doorbell value in ``seq``

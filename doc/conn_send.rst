@@ -59,11 +59,11 @@ every cycle.
      - in
      - ``seq_t``
      - doorbell value (``SEND_TAIL``)
-   * - ``sent_end_i``
+   * - ``sent_start_i``, ``sent_end_i``
      - in
      - ``seq_t``
-     - sequence number after a segment sent, SYN and FIN counted
-       (``SEND_SENT``)
+     - first sequence number of a segment sent, and the sequence number
+       after it, SYN and FIN counted (``SEND_SENT``)
    * - ``budget_i``
      - in
      - 17
@@ -322,6 +322,10 @@ beat goes to the egress, window probes and retransmissions included.
   ``snd_una`` (no byte sent was waiting for an ACK, so the timer was not
   running) and persist does not apply. This is RFC 6298 rule 5.1, and the
   ACK rules above give rules 5.2 and 5.3.
+- Otherwise RTO START if the segment resends ``snd_una`` (``sent_start`` at
+  or below it and ``sent_end`` beyond it) and persist does not apply.
+  ``flt_rtx`` then arms the RTO only if it is not running, which is the case
+  after a timeout (see Timer events).
 
 A record at or below ``snd_una`` changes nothing, and nothing else changes
 ``snd_nxt``, the congestion state or the wakes.
@@ -345,8 +349,17 @@ a firing can pass a cancel in ``flt_rtx``. It sets ``ssthresh = max(FlightSize
 behind it (RFC 6582 section 4), and moves ``snd_nxt`` back to ``snd_una``. Outside recovery with ``snd_una``
 behind ``recover`` the timer has fired again on a segment the go-back already
 sent, and ``ssthresh`` is kept (RFC 5681 section 3.1). The bytes are then granted again as
-new data in slow start. The request carries ``backoff``, ``retransmit`` and
-an RTO ARM, and ``wake_new_o`` and ``timeout_o`` are set.
+new data in slow start. The request carries ``backoff`` and ``retransmit``,
+and ``wake_new_o`` and ``timeout_o`` are set.
+
+The timeout does not rearm the RTO, which the firing has already stopped.
+The go-back grant waits behind up to 16 grants of new data, and at 25 Gb/s
+those can take longer than the RTO to leave. A timer restarted at the firing
+would then fire again before the resend left and resend the same segment
+once more. Instead the RTO starts again with the record of the segment that
+resends ``snd_una`` (RFC 6298 rules 5.4 to 5.6, with the resend taken when
+it leaves), or earlier with an ACK of new data. Segments granted before the
+timeout that leave after it do not start it.
 
 A persist expiry while persist applies rearms the persist timer with
 ``persist_backoff`` set and raises ``wake_retx_o``, which leads to a probe.
@@ -384,8 +397,8 @@ The cases worth naming:
    * - a record after the ACK that covers its segment
      - changes nothing, the ACK already moved ``snd_max``
    * - an RTO, then records of segments granted before it
-     - ``snd_max`` grows past ``recover``, and the records arm nothing
-       because the RTO runs
+     - ``snd_max`` grows past ``recover``, and the records arm nothing.
+       The record of the go-back segment starts the RTO
 
 Verification
 ------------
@@ -421,7 +434,10 @@ state back into the next event, so a fault in the unit cannot mask itself.
        first segment sent and not by the grant, kept by the next one,
        restarted by an ACK of new data, stopped by an ACK of every byte sent
        and started again by the next segment, a record below ``snd_una``, and
-       a go-back with ``recover`` at ``snd_max``. A retransmit grant that comes
+       a go-back with ``recover`` at ``snd_max``. A timeout while the
+       flight is still leaving, where the records of segments granted
+       before it leave the RTO stopped and the go-back segment starts it.
+       A retransmit grant that comes
        after a full ACK, and one that comes after a timeout in recovery, both
        sending nothing. Each step is also checked
        against values worked by hand.
@@ -469,6 +485,10 @@ Limits
 ------
 
 - An RTO firing that passes a rearm in ``flt_rtx`` is acted on.
+- After a timeout the RTO runs only once the go-back segment leaves or an
+  ACK of new data arrives. A go-back grant that is never cut into a segment
+  leaves it stopped, which happens only when a read error pauses the
+  connection or an ACK passes the grant, and that ACK sets the timer.
 - A retransmission grant covers one segment from ``snd_una``. This unit
   does not read the SACK scoreboard. ``flt_toe`` builds the scheduler with
   ``SACK_SKIP`` set, and the scheduler trims each retransmission job to the

@@ -1038,7 +1038,9 @@ Retransmission follows RFC 6298 for the timer, with ``RTO_INITIAL``, ``RTO_MIN``
 and RFC 5681 and RFC 6582 for fast retransmit and recovery. The order of the three limits is checked
 when ``CTRL.ENABLE`` is set. The timer starts when a segment with data leaves while no byte sent before it
 is unacknowledged, restarts with every ACK of new data and stops when every byte sent is acknowledged. A
-retransmission timeout moves snd_nxt back to snd_una and sends the data again as new data in slow start. A
+retransmission timeout moves snd_nxt back to snd_una and sends the data again as new data in slow start.
+The timer then starts again, with the doubled interval, when the segment that resends snd_una leaves, or
+with an ACK of new data if one comes first. A
 fast retransmission resends the first unacknowledged segment, and recovery ends with the first ACK of every
 byte that had been sent when it began. A fast retransmission that is not yet granted when recovery ends,
 or when a timeout comes, is not sent. While

@@ -103,9 +103,10 @@ backoff.
      - connection and generation. A generation that differs from the stored
        one clears that connection's timers, RTT entry and scoreboard first.
    * - ``timer_op[3]``
-     - per timer (0 RTO, 1 delayed ACK, 2 persist): KEEP, ARM or CANCEL. ARM
-       sets the deadline to the tick count plus the interval and replaces an
-       armed deadline, earlier or later.
+     - per timer (0 RTO, 1 delayed ACK, 2 persist): KEEP, ARM, CANCEL or
+       START. ARM sets the deadline to the tick count plus the interval and
+       replaces an armed deadline, earlier or later. START, for the RTO only,
+       acts as ARM when the timer is not armed and does nothing when it is.
    * - ``dack_interval``, ``persist_interval``
      - intervals in ticks, 0 taken as 1, cut to 2^28 - 1. The RTO interval
        is the connection's RTO.
@@ -376,7 +377,8 @@ optional, because the request and the pop may then pass each other.
        362 and 354 for samples of 100, 200 and 50 ticks, 250 after
        backoffs), a timestamp sample, an echo older than the history, Karn's
        rule, the lower RTO limit, backoff 600, 1,200, 2,000 and 2,000 against
-       a maximum of 2,000, scoreboard merge, pruning, five blocks, the answer
+       a maximum of 2,000, a START that arms a stopped RTO and one that
+       leaves a running RTO at its deadline, scoreboard merge, pruning, five blocks, the answer
        for held ranges, clear at an RTO, a stale generation, and 4,096
        connections due at one tick. Ticks every 32 cycles, and every event
        must leave in its own tick.

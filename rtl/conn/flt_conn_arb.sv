@@ -24,7 +24,7 @@ module flt_conn_arb (
     input  flt_pkg::conn_tx_error_t          tx_error_i,
     input  logic                             sent_valid_i,
     output logic                             sent_ready_o,
-    // Only the end of a sent segment is used
+    // The retransmit flag of a sent segment is not used
     // verilator lint_off UNUSEDSIGNAL
     input  flt_tso_pkg::tso_sent_t           sent_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -179,6 +179,7 @@ module flt_conn_arb (
     lower_event[SentPort].kind = EV_TIMER;
     lower_event[SentPort].conn = sent_i.conn;
     lower_event[SentPort].seq = sent_i.seq_end;
+    lower_event[SentPort].ack = sent_i.seq;
     lower_event[SentPort].sent = 1'b1;
   end
 

@@ -27,7 +27,7 @@ package flt_conn_pkg;
     logic [16:0] budget;  // grant request
     flt_rtx_pkg::timer_mask_t expired;  // timer firing
     logic tx_error;  // send-ring read error, stop sequence in seq
-    logic sent;  // segment handed to egress, its end in seq
+    logic sent;  // segment handed to egress, its end in seq and its start in ack
     logic datagram;  // reassembled datagram, its payload in a buffer chain
   } conn_event_t;
 

@@ -8,6 +8,7 @@ module flt_conn_send (
     input  logic                       [15:0] window_i,       // as on the wire, not yet scaled
     input  logic                              plain_i,        // no payload, SYN or FIN
     input  flt_pkg::seq_t                     tail_i,         // doorbell value
+    input  flt_pkg::seq_t                     sent_start_i,   // first byte of a segment sent
     input  flt_pkg::seq_t                     sent_end_i,     // end of a segment sent
     input  logic                       [16:0] budget_i,       // grant request, 1 to 65,536
     input  flt_sched_pkg::send_state_t        state_i,        // merged state
@@ -50,6 +51,7 @@ module flt_conn_send (
     logic [31:0] ack_max;        // ack - snd_max
     seq_t        sent_end;
     logic [31:0] sent_una;       // sent_end - snd_una
+    logic [31:0] start_una;      // sent_start - snd_una
     logic [31:0] sent_max;       // sent_end - snd_max
     logic [31:0] max_una;        // snd_max - snd_una
     logic [31:0] max_recover;    // snd_max - recover
@@ -119,6 +121,7 @@ module flt_conn_send (
     check_d.ack_max       = ack_i - st.snd_max;
     check_d.sent_end      = sent_end_i;
     check_d.sent_una      = sent_end_i - st.snd_una;
+    check_d.start_una     = sent_start_i - st.snd_una;
     check_d.sent_max      = sent_end_i - st.snd_max;
     check_d.max_una       = st.snd_max - st.snd_una;
     check_d.max_recover   = st.snd_max - st.recover;
@@ -195,6 +198,8 @@ module flt_conn_send (
   logic                ack_past_nxt;  // ack >= snd_nxt
   logic                ack_past_max;  // ack >= snd_max, nothing sent is left unacknowledged
   logic                sent_held;  // bytes sent and not acknowledged before this event
+  logic                sent_new;  // a segment sent ends beyond snd_una
+  logic                sent_oldest;  // and it starts at or below snd_una
   logic                ack_full;  // ack >= recover
   logic                ack_above_recover;
   logic                outstanding;
@@ -244,6 +249,8 @@ module flt_conn_send (
   assign ack_past_nxt = !check_q.ack_nxt[31];
   assign ack_past_max = !check_q.ack_max[31];
   assign sent_held = !check_q.max_una[31] && check_q.max_una != '0;
+  assign sent_new = !check_q.sent_una[31] && check_q.sent_una != '0;
+  assign sent_oldest = sent_new && (check_q.start_una[31] || check_q.start_una == '0);
   assign ack_full = !check_q.ack_recover[31];
   assign ack_above_recover = ack_full && check_q.ack_recover != '0;
   assign outstanding = ack_new ? !ack_past_max : sent_held;
@@ -505,21 +512,24 @@ module flt_conn_send (
           state_o.in_recovery = 1'b0;
           state_o.dupacks     = '0;
           if (!check_q.max_recover[31]) state_o.recover = st.snd_max;
-          rtx_o.backoff            = 1'b1;
-          rtx_o.retransmit         = 1'b1;
-          rtx_o.timer_op[TimerRto] = TOP_ARM;
-          wake_new_o               = 1'b1;
-          timeout_o                = 1'b1;
-          probe_new_o              = 1'b0;
+          rtx_o.backoff    = 1'b1;
+          rtx_o.retransmit = 1'b1;
+          wake_new_o       = 1'b1;
+          timeout_o        = 1'b1;
+          probe_new_o      = 1'b0;
         end
       end
 
       // RFC 6298 5.1: a segment sent starts the RTO unless sent bytes are already waiting for an ACK.
-      // While persist applies the persist timer covers the probe instead.
+      // While persist applies the persist timer covers the probe instead. A timeout leaves the timer
+      // stopped, and the segment that resends snd_una starts it again only if nothing else has,
+      // because the go-back can wait behind grants that take longer than the RTO to leave.
       SEND_SENT: begin
         if (!check_q.sent_max[31] && check_q.sent_max != '0) state_o.snd_max = check_q.sent_end;
-        if (!check_q.sent_una[31] && check_q.sent_una != '0 && !sent_held && !probe) begin
+        if (sent_new && !sent_held && !probe) begin
           rtx_o.timer_op[TimerRto] = TOP_ARM;
+        end else if (sent_oldest && !probe) begin
+          rtx_o.timer_op[TimerRto] = TOP_START;
         end
       end
 

@@ -134,6 +134,7 @@ module flt_conn_tx (
       .window_i     (check_window_i),
       .plain_i      (plain),
       .tail_i       (check_event_i.seq),
+      .sent_start_i (check_event_i.ack),
       .sent_end_i   (check_event_i.seq),
       .budget_i     (check_event_i.budget),
       .state_i      (check_send),

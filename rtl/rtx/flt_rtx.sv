@@ -503,7 +503,8 @@ module flt_rtx #(
         applied.gen   = pipe[StageRtt].req.conn.gen;
       end
       for (int timer = 0; timer < Timers; timer++) begin
-        if (pipe[StageRtt].req.timer_op[timer] == TOP_ARM) begin
+        if (pipe[StageRtt].req.timer_op[timer] == TOP_ARM || (timer == TimerRto &&
+            pipe[StageRtt].req.timer_op[timer] == TOP_START && !applied.armed[timer])) begin
           applied.armed[timer] = 1'b1;
           unique case (timer)
             TimerRto: applied.deadline[timer] = pipe[StageRtt].now + rtt_out_entry.rto;

@@ -14,7 +14,8 @@ package flt_rtx_pkg;
   typedef enum logic [1:0] {
     TOP_KEEP   = 2'd0,
     TOP_ARM    = 2'd1,  // deadline now plus the interval, replacing any armed one
-    TOP_CANCEL = 2'd2
+    TOP_CANCEL = 2'd2,
+    TOP_START  = 2'd3   // RTO only: as TOP_ARM when the timer is not armed, else nothing
   } timer_op_e;
 
   // WHEEL

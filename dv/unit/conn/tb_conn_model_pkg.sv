@@ -215,11 +215,12 @@ package tb_conn_model_pkg;
   function automatic tb_conn_send_model_pkg::send_result_t send_rules(
       ref expect_t e, ref conn_state_t n, input conn_state_t s, input send_op_e op,
       input seq_t ack = '0, input logic [15:0] window = '0, input bit plain = 0,
-      input seq_t tail = '0, input int unsigned budget = 0, input seq_t sent_end = '0);
+      input seq_t tail = '0, input int unsigned budget = 0, input seq_t sent_end = '0,
+      input seq_t sent_start = '0);
     tb_conn_send_model_pkg::send_event_t  se;
     tb_conn_send_model_pkg::send_result_t sr;
-    se = '{op: op, ack: ack, window: window, plain: plain, tail: tail, sent_end: sent_end,
-           budget: budget, probe_new: s.flags.probe_new};
+    se = '{op: op, ack: ack, window: window, plain: plain, tail: tail, sent_start: sent_start,
+           sent_end: sent_end, budget: budget, probe_new: s.flags.probe_new};
     sr = tb_conn_send_model_pkg::apply(send_of(s), se);
     n.snd_una = sr.state.snd_una;
     n.snd_nxt = sr.state.snd_nxt;
@@ -674,7 +675,7 @@ package tb_conn_model_pkg;
     e.quar_drop = dropped;
     e.stale = !dropped && !taken;
     if (!taken) return;
-    void'(send_rules(e, n, s, SEND_SENT, '0, '0, 0, '0, 0, r.sent.seq_end));
+    void'(send_rules(e, n, s, SEND_SENT, '0, '0, 0, '0, 0, r.sent.seq_end, r.sent.seq));
   endfunction
 
   // A send-ring read error stops the connection at the first byte not sent

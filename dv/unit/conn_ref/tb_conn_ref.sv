@@ -199,7 +199,7 @@ module tb_conn_ref;
       f.snd_wscale = s.snd_wscale;
       se = '{op: SEND_ACK, ack: tcp.ack, window: window,
              plain: ev.hdr.payload_len == 0 && !tcp.flags[TcpSyn] && !tcp.flags[TcpFin],
-             tail: '0, sent_end: '0, budget: 0, probe_new: s.flags.probe_new};
+             tail: '0, sent_start: '0, sent_end: '0, budget: 0, probe_new: s.flags.probe_new};
       sr = tb_conn_send_model_pkg::apply(f, se);
       state[id].snd_una = sr.state.snd_una;
       state[id].snd_nxt = sr.state.snd_nxt;

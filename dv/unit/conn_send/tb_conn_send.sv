@@ -28,6 +28,7 @@ module tb_conn_send;
   logic [15:0] window;
   logic        plain;
   seq_t        tail;
+  seq_t        sent_start;
   seq_t        sent_end;
   logic [16:0] budget;
   send_state_t state_in;
@@ -53,6 +54,7 @@ module tb_conn_send;
       .window_i     (window),
       .plain_i       (plain),
       .tail_i       (tail),
+      .sent_start_i (sent_start),
       .sent_end_i   (sent_end),
       .budget_i     (budget),
       .state_i      (state_in),
@@ -125,6 +127,7 @@ module tb_conn_send;
     window         = e.window;
     plain           = e.plain;
     tail           = e.tail;
+    sent_start     = e.sent_start;
     sent_end       = e.sent_end;
     budget         = 17'(e.budget);
     state_in       = current;
@@ -153,15 +156,17 @@ module tb_conn_send;
     e.window = 16'(window_value);
     e.plain = plain_value;
     e.tail = tail_value;
+    e.sent_start = '0;
     e.sent_end = '0;
     e.budget = budget_value;
     return e;
   endfunction
 
-  // Segmentation hands a segment ending at end_value to the egress
-  function automatic send_event_t sent(seq_t end_value);
+  // Segmentation hands a segment ending at end_value to the egress, by default one byte long
+  function automatic send_event_t sent(seq_t end_value, seq_t start_value = end_value - 1);
     send_event_t e;
     e = ev(SEND_SENT);
+    e.sent_start = start_value;
     e.sent_end = end_value;
     return e;
   endfunction
@@ -346,7 +351,7 @@ module tb_conn_send;
     expect_value("recover at the highest byte sent", current.recover, 11680);
     step(ev(SEND_RETX));
     expect_value("resend of the lost segment", expected.seq, 4380);
-    step(sent(5840));
+    step(sent(5840, 4380));
     expect_value("a resend leaves snd_max", current.snd_max, 11680);
     step(sent(13140));
     step(sent(14600));
@@ -387,6 +392,34 @@ module tb_conn_send;
     expect_flag("nothing sent is left, RTO off", expected.rtx.timer_op[TimerRto] == TOP_CANCEL, 1);
     settle();
 
+    // A timeout while the flight is still leaving: the segments granted before it do not start the
+    // timer again, the go-back segment that resends snd_una does
+    current = base_state(0, 0, 100000, 60000, 40000, 65535, 4000);
+    step(ev(SEND_GRANT));
+    step(sent(4000, 0));
+    expect_flag("first segment arms", expected.rtx.timer_op[TimerRto] == TOP_ARM, 1);
+    step(ev(SEND_RTO));
+    expect_flag("timeout with the flight queued", expected.timeout, 1);
+    expect_flag("timeout leaves the timer stopped", expected.rtx.timer_op[TimerRto] == TOP_KEEP, 1);
+    expect_flag("timeout backs off", expected.rtx.backoff, 1);
+    step(ev(SEND_GRANT));
+    expect_value("go-back grant of one segment", expected.bytes, 4000);
+    expect_value("go-back from snd_una", expected.seq, 0);
+    step(sent(8000, 4000));
+    expect_value("a segment granted before the timeout moves snd_max", current.snd_max, 8000);
+    expect_flag("and does not start the timer", expected.rtx.timer_op[TimerRto] == TOP_KEEP, 1);
+    step(sent(12000, 8000));
+    expect_flag("nor does the next one", expected.rtx.timer_op[TimerRto] == TOP_KEEP, 1);
+    step(sent(4000, 0));
+    expect_flag("the go-back segment starts a stopped timer", expected.rtx.timer_op[TimerRto] == TOP_START, 1);
+    step(ev(SEND_ACK, 4000, 60000, 1'b1));
+    expect_flag("ACK of new data restarts", expected.rtx.timer_op[TimerRto] == TOP_ARM, 1);
+    step(sent(8000, 4000));
+    expect_flag("a later resend of snd_una asks for a start only", expected.rtx.timer_op[TimerRto] == TOP_START, 1);
+    step(ev(SEND_ACK, 12000, 60000, 1'b1));
+    expect_flag("every byte sent acknowledged", expected.rtx.timer_op[TimerRto] == TOP_CANCEL, 1);
+    settle();
+
     // A third duplicate that does not cover recover (RFC 6582 step 2)
     current = base_state(10000, 30000, 50000, 60000, 20000, 64000, 1000);
     current.recover = 20000;
@@ -420,7 +453,7 @@ module tb_conn_send;
     expect_value("RTO go-back", current.snd_nxt, 10000);
     expect_value("RTO recover", current.recover, 30000);
     expect_flag("RTO backoff", expected.rtx.backoff, 1);
-    expect_flag("RTO rearm", expected.rtx.timer_op[TimerRto] == TOP_ARM, 1);
+    expect_flag("RTO leaves the timer stopped", expected.rtx.timer_op[TimerRto] == TOP_KEEP, 1);
     expect_flag("RTO wakes", expected.wake_new, 1);
     step(ev(SEND_GRANT));
     expect_value("one segment after RTO", expected.bytes, 1000);
@@ -568,6 +601,9 @@ module tb_conn_send;
       end else begin
         e.sent_end = s.snd_una + $urandom_range(1, 10000);
       end
+      // the resend of snd_una, or a segment that starts anywhere below its end
+      if ($urandom_range(0, 2) == 0) e.sent_start = s.snd_una - $urandom_range(0, 1);
+      else e.sent_start = e.sent_end - $urandom_range(1, 9000);
     end else if (pick < 82) begin
       e.op = SEND_RETX;
     end else if (pick < 90) begin
@@ -697,6 +733,7 @@ module tb_conn_send;
     window   = '0;
     plain     = 1'b0;
     tail     = '0;
+    sent_start = '0;
     sent_end = '0;
     budget   = 17'd1;
     state_in = '0;

@@ -12,6 +12,7 @@ package tb_conn_send_model_pkg;
     bit [15:0]   window;
     bit          plain;
     bit [31:0]   tail;
+    bit [31:0]   sent_start; // first sequence number of a segment sent
     bit [31:0]   sent_end;   // sequence after a segment sent
     int unsigned budget;
     bit          probe_new;  // flag from the state: the last probe sent a new byte
@@ -252,9 +253,9 @@ package tb_conn_send_model_pkg;
           r.state.dupacks = 0;
           // RFC 6582 section 4: recover is the highest sequence number transmitted
           if (diff(s.snd_max, s.recover) >= 0) r.state.recover = s.snd_max;
+          // The timer stays stopped until the resend of snd_una leaves
           r.rtx.backoff = 1'b1;
           r.rtx.retransmit = 1'b1;
-          r.rtx.timer_op[TimerRto] = TOP_ARM;
           r.wake_new = 1'b1;
           r.timeout = 1'b1;
         end
@@ -264,9 +265,10 @@ package tb_conn_send_model_pkg;
         // RFC 6298 rule 5.1: start the timer unless sent data already waits for an ACK, and leave a
         // zero window to the persist timer
         if (diff(e.sent_end, s.snd_max) > 0) r.state.snd_max = e.sent_end;
-        if (diff(e.sent_end, s.snd_una) > 0 && diff(s.snd_max, s.snd_una) <= 0 &&
-            !(s.snd_wnd == 0 && s.send_tail != s.snd_una)) begin
-          r.rtx.timer_op[TimerRto] = TOP_ARM;
+        // and the segment that covers snd_una starts a stopped timer, which after a timeout is the go-back
+        if (diff(e.sent_end, s.snd_una) > 0 && !(s.snd_wnd == 0 && s.send_tail != s.snd_una)) begin
+          if (diff(s.snd_max, s.snd_una) <= 0) r.rtx.timer_op[TimerRto] = TOP_ARM;
+          else if (diff(e.sent_start, s.snd_una) <= 0) r.rtx.timer_op[TimerRto] = TOP_START;
         end
       end
 

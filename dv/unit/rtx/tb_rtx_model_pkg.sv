@@ -251,7 +251,8 @@ package tb_rtx_model_pkg;
     end
     for (int timer = 0; timer < 3; timer++) begin
       logic [31:0] deadline;
-      if (req.timer_op[timer] == TOP_ARM) begin
+      if (req.timer_op[timer] == TOP_ARM ||
+          (timer == TimerRto && req.timer_op[timer] == TOP_START && !timers[conn].armed[timer])) begin
         retire(conn, timer, now);
         case (timer)
           TimerRto:  deadline = now + rtt[conn].rto;

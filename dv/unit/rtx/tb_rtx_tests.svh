@@ -221,6 +221,7 @@ endtask
 
 task automatic run_rfc6298();
   rtx_req_t    r;
+  logic [31:0] start;
   logic [31:0] echo;
   logic [31:0] age_ticks;
   set_rto_limits(1000, 1, 100000);
@@ -282,6 +283,24 @@ task automatic run_rfc6298();
   timed_sample(25, 32'h0000_7000, 100, 0);
   expect_rto(25, 250, "sample after backoff");
   set_rto_limits(1000, 200, 60000);
+
+  // a start arms a stopped RTO and leaves a running one at its deadline
+  r = blank(26, 1);
+  r.timer_op[TimerRto] = TOP_START;
+  send_now(r);
+  expect_rto(26, 1000, "start of a stopped timer");
+  if (event_log[26].size() != 1) fail("start of a stopped timer: one firing expected");
+  r = blank(27, 1);
+  r.timer_op[TimerRto] = TOP_ARM;
+  send_now(r);
+  start = accept_tick_log[$] + 1000;
+  wait_ticks(300);
+  r = blank(27, 1);
+  r.timer_op[TimerRto] = TOP_START;
+  send_now(r);
+  if (armed_deadline(27, TimerRto) != start) fail("start of a running timer moved its deadline");
+  wait_fired(27, 720);
+  if (event_log[27].size() != 1) fail("start of a running timer: one firing expected");
 endtask
 
 // SACK SCOREBOARD

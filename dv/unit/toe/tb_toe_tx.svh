@@ -541,7 +541,7 @@
     if (offset > c.sent_end)
       tx_fail($sformatf("conn %0d: segment at %0d skips bytes from %0d", number, offset, c.sent_end));
     if (length > c.mss) tx_fail($sformatf("conn %0d: %0d payload bytes, MSS %0d", number, length, c.mss));
-    if (parsed.h.flags == 8'h10 && length != c.mss)
+    if (parsed.h.flags == 8'h10 && length != c.mss && !cut_trimmed(number, offset, c.sent_end))
       tx_fail($sformatf("conn %0d: segment of %0d bytes at %0d without PSH, MSS %0d", number, length,
                         offset, c.mss));
     if (parsed.h.flags != 8'h10 && parsed.h.flags != 8'h18)
@@ -674,6 +674,8 @@
         if (tx_numbers.size() <= 16)
           $display("[%0d] FIGURE conn %0d retransmission timeout %0d cycles after the last ACK released", cycle,
                    number, tx_rto_cycles);
+      end else if (cut_below_una(number, offset, una)) begin
+        // a go-back segment below the peer's ACK, judged by the tx_cut checks
       end else if (!probe && !(offset == next && next < c.sent_end)) begin
         tx_fail($sformatf("conn %0d: retransmission at %0d that the model does not expect (snd_una %0d, snd_nxt %0d)",
                           number, offset, una, next));

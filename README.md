@@ -274,12 +274,13 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   fragment frames, one every 4.15 cycles, and counts 52 in `PASS_DROP` (`b4x25_frag_rate`: 1,008 recorded,
   42 dropped), measured outside the 120 s limit that stops both runs in `make test-toe`. The requirements
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
-- `toe/b100_tx_cut`, `toe/b4x25_tx_cut`: the peer acknowledges a go-back in steps of odd byte counts while
-  its segments are being read, and the host refills the send ring at every reported `snd_una`. A segment
-  that was cut, or whose reads were under way, when `snd_una` passed into it is still read and sent whole.
-  The 100G run issues 3 reads below a reported `snd_una` and sends 2 segments that carry the refill, and the
-  four-port run issues 11 such reads and sends 2 such segments, against the rule that send-ring bytes below a reported `snd_una` may be reused (doc/interface.rst,
-  Byte rings).
+- `toe/b100_tx_cut`, `toe/b4x25_tx_cut` and their runs on several connections (`_v4_1460`, `_v6_8920`,
+  `_mix12`): the peer acknowledges a go-back in steps of odd byte counts, on every connection in the same
+  cycles, while its segments are being read, and the host refills the send ring at every reported
+  `snd_una`. Against the rule of doc/interface.rst, Byte rings, send-ring beats below a reported `snd_una`
+  are read after the completion write that reports it, segments whose reads land after the refill carry
+  the host's next bytes with a wrong checksum, and in the 100G build go-back segments carrying bytes below a
+  reported `snd_una` start up to 1,785 cycles after its completion write, against the bound of 640.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

@@ -280,6 +280,13 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   The 100G run issues 3 reads below a reported `snd_una` and sends 2 segments that carry the refill, and the
   four-port run issues 11 such reads and sends 2 such segments, against the rule that send-ring bytes below a reported `snd_una` may be reused (doc/interface.rst,
   Byte rings).
+- `toe/b100_tx_rcut`, `toe/b100_tx_rcut_sack`, `toe/b4x25_tx_rcut`, `toe/b4x25_tx_rcut_sack`: the peer loses
+  segments, sends duplicate ACKs (with SACK blocks in the `_sack` runs) and then acknowledges in odd byte steps
+  that land inside a fast or partial-ACK retransmission whose reads are under way, while the host refills the
+  send ring at every reported `snd_una`. Such a resend is still sent whole, up to 1,664 cycles after the
+  report, and some carry the refill bytes. The four-port runs also read a send-ring beat below a reported
+  `snd_una`, send a segment whose TSval is lower than the one before, and resend after ACKs that the model
+  takes as ending recovery (doc/interface.rst, Byte rings and Transmit processing).
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

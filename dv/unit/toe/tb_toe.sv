@@ -1507,6 +1507,7 @@ module tb_toe #(
 `include "tb_toe_cmd.svh"
 `include "tb_toe_dack.svh"
 `include "tb_toe_cut.svh"
+`include "tb_toe_timer.svh"
 
   int unsigned base_code = 0;
   int unsigned base_frames;
@@ -1622,6 +1623,7 @@ module tb_toe #(
                    else if (is_cmd_test(test)) run_cmd_test(test);
                    else if (is_dack_test(test)) run_dack_test(test);
                    else if (is_cut_test(test)) run_cut_test(test);
+                   else if (is_timer_test(test)) run_timer_test(test);
                    else error($sformatf("unknown test %s", test));
     endcase
     if (base_code != 0) wait (base_done);

@@ -149,7 +149,13 @@
       // one cumulative ACK after the timeouts
       if (timer_fired.size() != fired_seen) begin
         fired_seen = timer_fired.size();
-        if (fired_seen >= hold_timeouts) release_at = cycle + $urandom_range(delay_high, delay_low);
+        if (fired_seen >= hold_timeouts) begin
+          release_at = cycle + $urandom_range(delay_high, delay_low);
+          // The ACK must reach the engine before the restarted timer can fire.
+          if (release_at + TimerAckLatency + 2 * TimerFiring > timer_deadline)
+            release_at = timer_deadline - TimerAckLatency - 2 * TimerFiring;
+          if (release_at < cycle) release_at = cycle;
+        end
       end
       if (release_at != 0 && cycle >= release_at) begin
         release_at = 0;
@@ -206,7 +212,8 @@
   // The RTO is about a quarter of the ring's wire time and doubles once, so
   // two timeouts come before the first go-back can leave. The peer then
   // acknowledges what it holds 100 to 400 cycles later, before the queued
-  // go-backs reach the port, so they must be dropped.
+  // go-backs reach the port. A go-back read before that ACK arrived may
+  // still leave, within TimerGoBackRace of it.
   task automatic test_timer_queued();
     int unsigned number;
     int unsigned rto_ticks;

@@ -1,9 +1,10 @@
   // TEST: RETRANSMISSION TIMER AT THE PORTS
   // The testbench keeps its own copy of the timer of one connection. The
   // timer starts when a segment with data leaves while every byte sent
-  // before it is acknowledged, restarts with each ACK of new data and with
-  // each timeout (RFC 6298 5.6), stops when every byte sent is acknowledged,
-  // and its interval doubles at each timeout up to RTO_MAX. The model takes
+  // before it is acknowledged, restarts with each ACK of new data, stops when
+  // every byte sent is acknowledged, and its interval doubles at each timeout
+  // up to RTO_MAX. A timeout stops it until the segment that resends snd_una
+  // leaves or an ACK of new data comes (doc/interface.rst, transmit section). The model takes
   // a timeout when this copy expires, and the peer releases ACKs only away
   // from those deadlines, so the engine and the model see the same
   // timeouts. TX_RETRANSMITS and counter 4 are compared with the model's.
@@ -23,6 +24,7 @@
   longint unsigned timer_interval_max = 0;
   longint unsigned timer_flight_seen = 0;
   longint unsigned timer_released = 0;    // last ACK of new data released
+  bit              timer_wait_resend = 0; // stopped by a timeout until the resend of snd_una leaves
   longint unsigned timer_fired[$];        // cycles of the model's timeouts
   longint          timer_fired_sent[$];   // highest offset on the wire at each of them
   longint unsigned timer_resend_cycles[$];
@@ -38,6 +40,7 @@
     timer_interval_max = longint'(rto_max_ticks) * TimerTickCycles;
     timer_flight_seen = 0;
     timer_released = 0;
+    timer_wait_resend = 0;
     timer_fired.delete();
     timer_fired_sent.delete();
     timer_resend_cycles.delete();
@@ -68,7 +71,8 @@
                    cycle, timer_fired.size(), tx_conns[number].acked, tx_conns[number].sent_end,
                    tx_conns[number].delivered, timer_interval);
         timer_interval = (2 * timer_interval > timer_interval_max) ? timer_interval_max : 2 * timer_interval;
-        timer_deadline = cycle + timer_interval;
+        timer_deadline = 0;
+        timer_wait_resend = 1'b1;
       end else begin
         timer_deadline = 0;
       end
@@ -79,6 +83,11 @@
       if (timer_trace)
         $display("[%0d] timer: resend at %0d, model snd_una %0d", cycle, tx_retx_log[number][timer_resends_seen],
                  tx_conns[number].acked);
+      if (timer_wait_resend && timer_deadline == 0 &&
+          tx_retx_log[number][timer_resends_seen] <= tx_conns[number].acked) begin
+        timer_deadline = tx_retx_start[number][timer_resends_seen] + timer_interval + TimerFiring;
+        timer_wait_resend = 1'b0;
+      end
       timer_resend_offsets.push_back(tx_retx_log[number][timer_resends_seen]);
       timer_resend_cycles.push_back(cycle);
       timer_resends_seen++;
@@ -93,6 +102,7 @@
     timer_released = cycle;
     if (timer_trace)
       $display("[%0d] timer: ACK %0d released, sent to %0d", cycle, offset, tx_conns[number].sent_end);
+    timer_wait_resend = 1'b0;
     if (tx_conns[number].sent_end > tx_conns[number].acked)
       timer_deadline = cycle + TimerAckLatency + timer_interval + TimerFiring;
     else timer_deadline = 0;

@@ -69,6 +69,7 @@
   longint                         tx_island_end[longint];     // out-of-order data, by (number << 40) + start
   bit                             tx_drop_once[longint];      // segments lost on their first arrival
   longint                         tx_retx_log[int unsigned][$];
+  longint unsigned                tx_retx_start[int unsigned][$];  // first beat of each, by cycle
   longint                         tx_none[$];                 // no retransmission expected
   tx_ack_policy_e                 tx_policy = TX_ACK_EACH;
   flt_pcap_pkg::pcap_writer       tx_pcap;
@@ -631,6 +632,7 @@
       end
       c.retransmits++;
       tx_retx_log[number].push_back(offset);
+      tx_retx_start[number].push_back(start);
       if (c.retransmits_due != 0) begin
         retx_path = 1'b1;
         c.retransmits_due--;
@@ -774,6 +776,7 @@
     tx_rto_log.delete();
     tx_retx_delay = -1;
     tx_retx_log.delete();
+    tx_retx_start.delete();
     tx_reported.delete();
     tx_stale_check = 1'b0;
     tx_ring_check = 1'b0;

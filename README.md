@@ -274,26 +274,25 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   fragment frames, one every 4.15 cycles, and counts 52 in `PASS_DROP` (`b4x25_frag_rate`: 1,008 recorded,
   42 dropped), measured outside the 120 s limit that stops both runs in `make test-toe`. The requirements
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
-- `toe/b100_tx_cut`, `toe/b4x25_tx_cut` and their runs on several connections (`_v4_1460`, `_v6_8920`,
-  `_mix12`): the peer acknowledges a go-back in steps of odd byte counts, on every connection in the same
-  cycles, while its segments are being read, and the host refills the send ring at every reported
-  `snd_una`. Against the rule of doc/interface.rst, Byte rings, send-ring beats below a reported `snd_una`
-  are read after the completion write that reports it, segments whose reads land after the refill carry
-  the host's next bytes with a wrong checksum, and in the 100G build go-back segments carrying bytes below a
-  reported `snd_una` start up to 1,785 cycles after its completion write, against the bound of 640.
-- `toe/b100_tx_cut`, `toe/b4x25_tx_cut`: the peer acknowledges a go-back in steps of odd byte counts while
-  its segments are being read, and the host refills the send ring at every reported `snd_una`. A segment
-  that was cut, or whose reads were under way, when `snd_una` passed into it is still read and sent whole.
-  The 100G run issues 3 reads below a reported `snd_una` and sends 2 segments that carry the refill, and the
-  four-port run issues 11 such reads and sends 2 such segments, against the rule that send-ring bytes below a reported `snd_una` may be reused (doc/interface.rst,
-  Byte rings).
-- `toe/b100_tx_rcut`, `toe/b100_tx_rcut_sack`, `toe/b4x25_tx_rcut`, `toe/b4x25_tx_rcut_sack`: the peer loses
-  segments, sends duplicate ACKs (with SACK blocks in the `_sack` runs) and then acknowledges in odd byte steps
-  that land inside a fast or partial-ACK retransmission whose reads are under way, while the host refills the
-  send ring at every reported `snd_una`. Such a resend is still sent whole, up to 1,664 cycles after the
-  report, and some carry the refill bytes. The four-port runs also read a send-ring beat below a reported
-  `snd_una`, send a segment whose TSval is lower than the one before, and resend after ACKs that the model
-  takes as ending recovery (doc/interface.rst, Byte rings and Transmit processing).
+- `toe/b100_tx_cut`, `toe/b100_tx_cut_mix12`, `toe/b4x25_tx_cut_v6_8920`: the peer acknowledges go-backs
+  in steps of odd byte counts while their segments are being read, and the host refills the send ring at
+  every reported `snd_una`. Segments now leave trimmed to the reported `snd_una` within the bound of
+  doc/interface.rst, Byte rings, and carry no refill bytes, but these runs see one to four send-ring reads
+  below a reported `snd_una` reach the bus after the completion write that reported it. The traced cause
+  is the AR skid buffer of `flt_axi`, which holds reads that segmentation issued before it learnt of the
+  ACK while `arready` is low. A completion write that waits for those reads is not built.
+- `toe/b100_tx_rcut`, `toe/b4x25_tx_rcut`, `toe/b4x25_tx_rcut_sack`: the peer loses segments, sends
+  duplicate ACKs (with SACK blocks in the `_sack` run) and then acknowledges in odd byte steps that land
+  inside a fast or partial-ACK retransmission whose reads are under way. The 100G run fails only on the
+  `flt_axi` AR skid reads above; `b100_tx_rcut_sack` passes. The four-port runs, not traced, also start
+  resends below the model's `snd_una`, send a segment whose TSval is lower than the one before, and count
+  more retransmissions than the model.
+- `toe/b100_tx_timer_queued`, `toe/b4x25_tx_timer_queued`, `toe/b100_tx_timer_ring`,
+  `toe/b4x25_tx_timer_ring`: the bench's copy of the timer was changed to the rule of doc/interface.rst
+  (after a timeout the timer starts again when the go-back leaves) without reworking when the peer releases
+  its held ACKs, so no ACK is released and the runs end at their watchdog. `toe/b100_tx_timer_double`: the
+  fifth resend comes 4,680 cycles after the fourth with `RTO_MAX` at 4,000 cycles, over the bench's
+  allowance of 600; not traced.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 
@@ -329,6 +328,14 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   connection sending segments below about 300 bytes at 100 Gb/s. A delayed-ACK firing that finds
   placement's four-place firing queue full leaves its ACK to the sweep, and one that finds its ACK already
   released lets the connection's next delayed ACK leave as soon as it is confirmed.
+- Retransmission: after a timeout the timer stays stopped until the segment that resends `snd_una` leaves
+  or an ACK of new data comes (doc/conn_send.rst), so a go-back whose record never comes, with no ACK after
+  it, leaves the connection without a timer. Recover at a timeout is `snd_max`, and grants made before the
+  timeout still leave after it, so duplicate ACKs of those bytes from a peer answering the go-back might
+  start a fast retransmission; no run makes that order yet. The `tx_rcut` test bounds a late resend by raw
+  cycles (1,200 and 5,000) rather than by the counted bound of doc/interface.rst, Byte rings, and the
+  `tx_reuse` test allows a go-back 300 cycles after its ACK, which seed 1 of the four-port build exceeds by
+  11 cycles with a read already issued (CI runs its own seed, which passes).
 - `rtl/tso/flt_tso.sv` holds about 870 lines of logic, above the size at which the house style splits a
   file. Placement's ACK gate keeps a fired bit per connection in 4,096 flops, the ACK generator a valid bit
   per connection of its table of values sent, and each segmentation path a known bit per connection of its

@@ -34,14 +34,6 @@ module flt_tso_front (
   typedef logic [BufBeatBits-1:0] buf_index_t;
   typedef logic [PosBits-1:0] pos_t;
 
-  function automatic logic [BeatBytes-1:0] lanes_from(logic [4:0] lane);
-    return {BeatBytes{1'b1}} << lane;
-  endfunction
-
-  function automatic logic [BeatBytes-1:0] lanes_to(logic [4:0] lane);
-    return {BeatBytes{1'b1}} >> (5'd31 - lane);
-  endfunction
-
   function automatic logic [15:0] fold17(logic [16:0] sum);
     return sum[16] ? sum[15:0] + 16'd1 : sum[15:0];
   endfunction

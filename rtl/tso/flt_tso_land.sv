@@ -121,14 +121,6 @@ module flt_tso_land #(
   end
 
   // STAGE 2: MEMBERSHIP, MASKS AND SUMS
-  function automatic logic [BeatBytes-1:0] lanes_from(logic [4:0] lane);
-    return {BeatBytes{1'b1}} << lane;
-  endfunction
-
-  function automatic logic [BeatBytes-1:0] lanes_to(logic [4:0] lane);
-    return {BeatBytes{1'b1}} >> (5'd31 - lane);
-  endfunction
-
   // Membership follows the beats a segment was cut with, and the sum only
   // the bytes it sends, from skip_beats and send_lane on.
   logic                 this_hit;

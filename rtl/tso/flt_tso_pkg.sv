@@ -23,6 +23,15 @@ package flt_tso_pkg;
     return $signed(value - mark) >= 0;
   endfunction
 
+  // Byte lanes of a beat from lane up, and up to lane
+  function automatic logic [BeatBytes-1:0] lanes_from(logic [4:0] lane);
+    return {BeatBytes{1'b1}} << lane;
+  endfunction
+
+  function automatic logic [BeatBytes-1:0] lanes_to(logic [4:0] lane);
+    return {BeatBytes{1'b1}} >> (5'd31 - lane);
+  endfunction
+
   // PORTS
   // Grant of one range of data. The per-segment header fields are derived
   // from it, and every segment of the grant carries its timestamps. The ACK

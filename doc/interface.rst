@@ -973,7 +973,9 @@ beyond every island. A segment above the next expected byte is also discarded wh
 holds its share of the segment's pool (``ADMIT``), or when its frame took a buffer while the pool was down
 to its reserve. Each such segment counts once in ``OOO_DROP``. A frame from the reserve that would go to the
 exception ring is dropped and counted in ``EXC_DROP``, and only a segment that fills the connection's lowest
-hole keeps a reserve buffer. A TCP segment reassembled from fragments is taken only when it starts at the
+hole keeps a reserve buffer. Its buffer is taken back from the
+connection that holds most of that pool, as the last buffer of its highest island. Those bytes are no longer
+held, and the peer sends them again. A TCP segment reassembled from fragments is taken only when it starts at the
 next expected byte, ends inside the window and the connection holds no island. Any other is dropped
 (counter 2), and the peer sends it again. SACK blocks advertise only data the engine holds when placement releases the
 ACK, the block with the latest segment first. An ACK already released is not recalled when a later rollback
@@ -1039,7 +1041,8 @@ four-port build).
 
 Retransmission follows RFC 6298 for the timer, with ``RTO_INITIAL``, ``RTO_MIN`` and ``RTO_MAX`` in ticks,
 and RFC 5681 and RFC 6582 for fast retransmit and recovery. The order of the three limits is checked
-when ``CTRL.ENABLE`` is set. The timer starts when a segment with data leaves while no byte sent before it
+when ``CTRL.ENABLE`` is set. A segment leaves when segmentation hands its first beat to the egress. In the four-port build it may then
+wait in its port's FIFO. The timer starts when a segment with data leaves while no byte sent before it
 is unacknowledged, restarts with every ACK of new data and stops when every byte sent is acknowledged. A
 retransmission timeout moves snd_nxt back to snd_una and sends the data again as new data in slow start.
 The timer then starts again, with the doubled interval, when the segment that resends snd_una leaves, or
@@ -1055,7 +1058,7 @@ delayed-ACK timer of a connection runs for ``DACK_TICKS``, and its expiry releas
 
 Retransmissions have their own read path and egress class, so a retransmitted segment does not wait behind
 new data already in segmentation. A retransmission stops where the peer's SACK scoreboard shows a block
-that starts inside it.
+that starts inside it. The go-back after a timeout does not skip SACKed blocks.
 
 Errors and containment
 ----------------------

@@ -4,6 +4,8 @@ module flt_axi #(
     parameter int unsigned N_WR = 4,
     parameter int unsigned N_RD = 3,
     parameter int unsigned WR_OUTSTANDING = 32,  // per write client
+    parameter logic [N_WR-1:0] WR_AFTER_READS = '1,  // write clients ordered behind earlier reads
+    parameter logic [N_RD-1:0] RD_BEFORE_WRITES = '1,  // read clients those writes wait for
     parameter type wr_req_t = flt_pkg::axi_wr_req_t,
     parameter type wr_rsp_t = flt_pkg::axi_wr_rsp_t,
     parameter type rd_req_t = flt_pkg::axi_rd_req_t,
@@ -69,10 +71,14 @@ module flt_axi #(
     output logic                m_axi_rready
 );
 
+  logic [1:0] ar_held;
+  logic       ar_taken;
+
   flt_axi_wr #(
       .CFG           (CFG),
       .N_WR          (N_WR),
       .WR_OUTSTANDING(WR_OUTSTANDING),
+      .WR_AFTER_READS(WR_AFTER_READS),
       .wr_req_t      (wr_req_t),
       .wr_rsp_t      (wr_rsp_t)
   ) u_wr (
@@ -86,6 +92,8 @@ module flt_axi #(
       .wr_beat_i      (wr_beat_i),
       .wr_rsp_valid_o (wr_rsp_valid_o),
       .wr_rsp_o       (wr_rsp_o),
+      .ar_held_i      (ar_held),
+      .ar_taken_i     (ar_taken),
       .m_axi_awid     (m_axi_awid),
       .m_axi_awaddr   (m_axi_awaddr),
       .m_axi_awlen    (m_axi_awlen),
@@ -107,10 +115,11 @@ module flt_axi #(
   );
 
   flt_axi_rd #(
-      .CFG     (CFG),
-      .N_RD    (N_RD),
-      .rd_req_t(rd_req_t),
-      .rd_rsp_t(rd_rsp_t)
+      .CFG             (CFG),
+      .N_RD            (N_RD),
+      .RD_BEFORE_WRITES(RD_BEFORE_WRITES),
+      .rd_req_t        (rd_req_t),
+      .rd_rsp_t        (rd_rsp_t)
   ) u_rd (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -119,6 +128,8 @@ module flt_axi #(
       .rd_req_i      (rd_req_i),
       .rd_rsp_valid_o(rd_rsp_valid_o),
       .rd_rsp_o      (rd_rsp_o),
+      .ar_held_o     (ar_held),
+      .ar_taken_o    (ar_taken),
       .m_axi_arid    (m_axi_arid),
       .m_axi_araddr  (m_axi_araddr),
       .m_axi_arlen   (m_axi_arlen),

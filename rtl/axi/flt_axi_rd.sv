@@ -2,6 +2,7 @@
 module flt_axi_rd #(
     parameter flt_pkg::cfg_t CFG = flt_pkg::CFG_100G,
     parameter int unsigned N_RD = 3,
+    parameter logic [N_RD-1:0] RD_BEFORE_WRITES = '1,  // clients whose reads ordered writes wait for
     parameter type rd_req_t = flt_pkg::axi_rd_req_t,
     parameter type rd_rsp_t = flt_pkg::axi_rd_rsp_t,
     localparam int unsigned IdBits = CFG.axi_id_bits,
@@ -17,6 +18,10 @@ module flt_axi_rd #(
     input  rd_req_t            rd_req_i      [N_RD],
     output logic    [N_RD-1:0] rd_rsp_valid_o,
     output rd_rsp_t            rd_rsp_o,
+
+    // WRITE ORDER
+    output logic [1:0] ar_held_o,  // ordered requests taken, not yet on AR
+    output logic       ar_taken_o,
 
     // AXI READ CHANNELS
     output logic [  IdBits-1:0] m_axi_arid,
@@ -54,6 +59,7 @@ module flt_axi_rd #(
     logic [IdBits-1:0]   id;
     logic [AddrBits-1:0] addr;
     logic [3:0]          len;
+    logic                ordered;
   } ar_t;
 
   // RUN FLAG
@@ -115,9 +121,10 @@ module flt_axi_rd #(
   ar_t ar_out;
 
   always_comb begin
-    ar_in.id   = IdBits'(free_slot);
+    ar_in.id = IdBits'(free_slot);
     ar_in.addr = rd_req_i[grant].addr;
-    ar_in.len  = rd_req_i[grant].len;
+    ar_in.len = rd_req_i[grant].len;
+    ar_in.ordered = RD_BEFORE_WRITES[grant];
   end
 
   flt_skid #(
@@ -132,6 +139,14 @@ module flt_axi_rd #(
       .out_ready_i(m_axi_arready),
       .out_data_o (ar_out)
   );
+
+  // ORDERED READS IN THE AR STAGE
+  assign ar_taken_o = m_axi_arvalid && m_axi_arready && ar_out.ordered;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ar_held_o <= '0;
+    else ar_held_o <= ar_held_o + 2'(grant_valid && ar_in.ordered) - 2'(ar_taken_o);
+  end
 
   assign m_axi_arid = ar_out.id;
   assign m_axi_araddr = ar_out.addr;
@@ -224,6 +239,10 @@ module flt_axi_rd #(
 
   idle_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !m_axi_arvalid && rd_req_ready_o == '0);
+
+  ar_held_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_held_o <= 2'd2 && (ar_held_o == '0 || m_axi_arvalid));
 
   initial begin
     assert (Slots <= (1 << IdBits) && Slots == (1 << SlotBits))

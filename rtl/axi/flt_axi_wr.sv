@@ -4,6 +4,7 @@ module flt_axi_wr #(
     parameter int unsigned N_WR = 4,
     parameter int unsigned WR_OUTSTANDING = 32,  // per client
     parameter int unsigned WR_ORDER_DEPTH = 8,
+    parameter logic [N_WR-1:0] WR_AFTER_READS = '1,  // clients ordered behind earlier reads
     parameter type wr_req_t = flt_pkg::axi_wr_req_t,
     parameter type wr_rsp_t = flt_pkg::axi_wr_rsp_t,
     localparam int unsigned IdBits = CFG.axi_id_bits,
@@ -23,6 +24,10 @@ module flt_axi_wr #(
     input  flt_pkg::axi_wr_beat_t            wr_beat_i      [N_WR],
     output logic                  [N_WR-1:0] wr_rsp_valid_o,
     output wr_rsp_t                          wr_rsp_o,
+
+    // READ ORDER
+    input logic [1:0] ar_held_i,
+    input logic       ar_taken_i,
 
     // AXI WRITE CHANNELS
     output logic [  IdBits-1:0] m_axi_awid,
@@ -78,6 +83,7 @@ module flt_axi_wr #(
 
   // ADDRESS ARBITRATION
   logic    [N_WR-1:0] tag_in_ready;
+  logic    [N_WR-1:0] reads_clear;
   logic               order_in_ready;
   logic               aw_in_ready;
   logic    [N_WR-1:0] eligible;
@@ -87,7 +93,37 @@ module flt_axi_wr #(
 
   always_comb begin
     for (int unsigned c = 0; c < N_WR; c++) begin
-      eligible[c] = wr_req_valid_i[c] && tag_in_ready[c];
+      eligible[c] = wr_req_valid_i[c] && tag_in_ready[c] && reads_clear[c];
+    end
+  end
+
+  // READ ORDER
+  // An ordered client's request is granted only once every read that the
+  // read half took before the request was offered has left on AR. The
+  // count is taken from a register when the request is first offered, so
+  // ARREADY reaches only flops. Reads never wait for writes.
+  for (genvar c = 0; c < N_WR; c++) begin : g_read_order
+    if (WR_AFTER_READS[c]) begin : g_ordered
+      logic       armed_q;
+      logic [1:0] ahead_q;
+
+      assign reads_clear[c] = armed_q ? ahead_q == '0 : ar_held_i == '0;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          armed_q <= 1'b0;
+          ahead_q <= '0;
+        end else if (!wr_req_valid_i[c] || wr_req_ready_o[c]) begin
+          armed_q <= 1'b0;
+        end else if (!armed_q) begin
+          armed_q <= 1'b1;
+          ahead_q <= ar_held_i - 2'(ar_taken_i);
+        end else if (ar_taken_i && ahead_q != '0) begin
+          ahead_q <= ahead_q - 2'd1;
+        end
+      end
+    end else begin : g_free
+      assign reads_clear[c] = 1'b1;
     end
   end
 
@@ -292,6 +328,17 @@ module flt_axi_wr #(
     m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
       {m_axi_bid, m_axi_bresp}
   ));
+
+  ar_count_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_held_i <= 2'd2);
+
+  for (genvar c = 0; c < N_WR; c++) begin : g_read_order_check
+    if (WR_AFTER_READS[c]) begin : g_ordered
+      ahead_within_held :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_read_order[c].g_ordered.armed_q |-> g_read_order[c].g_ordered.ahead_q <= ar_held_i);
+    end
+  end
 
   b_resp_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid |-> m_axi_bresp != 2'b01);

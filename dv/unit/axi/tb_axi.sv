@@ -133,6 +133,7 @@ module tb_axi #(
   longint cycle = 0;
   int     seed;
   int     ready_pct = 70;
+  bit     ar_hold = 1'b0;
   int     latency_min = 0;
   int     latency_max = 40;
   longint release_cycle = 0;
@@ -502,7 +503,67 @@ module tb_axi #(
       end
       awready = $urandom_range(99) < ready_pct;
       wready  = aw_queue.size() != 0 && $urandom_range(99) < ready_pct;
-      arready = $urandom_range(99) < ready_pct;
+      arready = !ar_hold && $urandom_range(99) < ready_pct;
+    end
+  end
+
+  // WRITES BEHIND READS
+  // Every write is offered with the number of reads taken before it, and
+  // neither its AW nor its first W beat may show on the bus before that many
+  // AR handshakes have happened in earlier cycles.
+  longint reads_taken = 0;
+  longint reads_on_ar = 0;
+  longint write_mark      [N_WR];
+  bit     write_offered   [N_WR];
+  longint aw_marks        [$];
+  longint w_marks         [$];
+  bit     aw_shown = 1'b0;
+  bit     w_shown = 1'b0;
+  int     order_checked = 0;
+  int     order_waits = 0;  // writes offered with reads still before AR
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_taken = 0;
+      reads_on_ar = 0;
+      aw_marks.delete();
+      w_marks.delete();
+      aw_shown = 1'b0;
+      w_shown  = 1'b0;
+      foreach (write_offered[c]) write_offered[c] = 1'b0;
+    end else begin
+      if (awvalid && !aw_shown) begin
+        if (aw_marks.size() == 0) fail("AW with no write granted");
+        else if (aw_marks[0] > reads_on_ar)
+          fail($sformatf("AW issued after %0d AR handshakes, %0d reads were taken before the write",
+                         reads_on_ar, aw_marks[0]));
+        else order_checked++;
+        if (aw_marks.size() != 0) void'(aw_marks.pop_front());
+      end
+      aw_shown = awvalid && !awready;
+      if (wvalid && !w_shown) begin
+        if (w_marks.size() == 0) fail("W burst with no write granted");
+        else if (w_marks[0] > reads_on_ar)
+          fail($sformatf("W issued after %0d AR handshakes, %0d reads were taken before the write",
+                         reads_on_ar, w_marks[0]));
+        if (w_marks.size() != 0) void'(w_marks.pop_front());
+      end
+      w_shown = (w_shown || wvalid) && !(wvalid && wready && wlast);
+
+      for (int c = 0; c < N_WR; c++) begin
+        if (wr_req_valid[c] && !write_offered[c]) begin
+          write_offered[c] = 1'b1;
+          write_mark[c] = reads_taken;
+          if (reads_taken > reads_on_ar) order_waits++;
+        end
+        if (wr_req_valid[c] && wr_req_ready[c]) begin
+          aw_marks.push_back(write_mark[c]);
+          w_marks.push_back(write_mark[c]);
+          write_offered[c] = 1'b0;
+        end
+      end
+      if (arvalid && arready) reads_on_ar++;
+      for (int c = 0; c < N_RD; c++) if (rd_req_valid[c] && rd_req_ready[c]) reads_taken++;
     end
   end
 
@@ -622,6 +683,30 @@ module tb_axi #(
     release_and_measure();
     drain("random");
 
+    // Reads held on AR, then a write offered behind them
+    ready_pct = 100;
+    ar_hold = 1'b1;
+    for (int k = 0; k < 4; k++) read_todo[0].push_back(new_read(0, 1'b0));
+    repeat (20) @(posedge clk);
+    begin
+      longint held;
+      longint shown;
+      held  = reads_taken - reads_on_ar;
+      shown = 0;
+      write_todo[1].push_back(new_write(1));
+      repeat (50) begin
+        @(posedge clk);
+        if (awvalid || wvalid) shown++;
+      end
+      $display("read order: %0d reads held on AR, write shown on AW or W in %0d of 50 cycles",
+               held, shown);
+      if (held == 0) fail("read order: no read held on AR");
+      if (shown != 0) fail("read order: write issued while earlier reads wait on AR");
+    end
+    ar_hold = 1'b0;
+    drain("read order");
+    ready_pct = 70;
+
     // Long read latency, so the read limit is reached
     latency_min = 200;
     latency_max = 400;
@@ -651,6 +736,9 @@ module tb_axi #(
     drain("after reset");
 
     compare_memory();
+    $display("writes checked against earlier reads: %0d, %0d offered with reads before AR",
+             order_checked, order_waits);
+    if (order_waits == 0) fail("no write offered behind a read waiting for AR");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

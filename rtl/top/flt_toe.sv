@@ -1254,10 +1254,14 @@ module flt_toe
   );
 
   // AXI MANAGER
+  // Placement writes carry the receive completions that report snd_una, so they wait for the send-ring
+  // reads taken before them
   flt_axi #(
-      .CFG (CFG),
-      .N_WR(AxiWriteClients),
-      .N_RD(AxiReadClients)
+      .CFG             (CFG),
+      .N_WR            (AxiWriteClients),
+      .N_RD            (AxiReadClients),
+      .WR_AFTER_READS  (AxiWriteClients'(1 << WrPlace)),
+      .RD_BEFORE_WRITES(AxiReadClients'((1 << RdSegment) | (1 << RdRetransmit)))
   ) u_axi (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),

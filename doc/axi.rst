@@ -6,12 +6,15 @@ shared by N_WR write clients and N_RD read clients. On the write side it
 arbitrates the address channel, sends W data in address order and routes
 every B response back to the client that issued the burst. On the read side
 it gives every burst in flight its own ID, so bursts can complete in any
-order, and routes each R beat to its client with the client's tag.
+order, and routes each R beat to its client with the client's tag. A write
+of an ordered client is issued after every read request of an ordered read
+client that the manager took before the write was offered.
 
 The data bus is 256 bits and the address 64 bits. Every burst is INCR with
 32-byte beats and 1 to 16 beats (512 bytes at most). The write and read
-halves are ``flt_axi_wr`` and ``flt_axi_rd``, which share nothing and can be
-used alone. The file list is ``rtl/axi/flt_axi.f``.
+halves are ``flt_axi_wr`` and ``flt_axi_rd``. They share only the count of
+ordered reads in the AR output stage, and either can be used alone with that
+count tied to zero. The file list is ``rtl/axi/flt_axi.f``.
 
 Parameters
 ----------
@@ -35,6 +38,14 @@ Parameters
    * - ``WR_OUTSTANDING``
      - 32
      - write bursts per client waiting for B, a power of two
+   * - ``WR_AFTER_READS``
+     - all ones
+     - one bit per write client, set for the clients whose writes wait for
+       earlier reads
+   * - ``RD_BEFORE_WRITES``
+     - all ones
+     - one bit per read client, set for the clients whose reads those
+       writes wait for
    * - ``wr_req_t``
      - ``flt_pkg::axi_wr_req_t``
      - write request, with fields ``addr``, ``len`` and ``tag``
@@ -206,6 +217,35 @@ shared. The new-data path alone can fill all of them, and then the other
 readers wait for a free slot, which the round robin gives them in turn as
 slots free up.
 
+Writes after reads
+------------------
+
+A write of a client set in ``WR_AFTER_READS`` is issued on AW and W only
+after every read request of a client set in ``RD_BEFORE_WRITES`` that the
+manager took before the write request was offered has been accepted on AR.
+Reads taken in the cycle the write is offered, or later, are not waited for.
+
+The read half counts the ordered requests in its AR output stage, which holds
+two at most. When an ordered write request is first offered, the write half
+copies that count, less an ordered AR handshake in the same cycle, and counts
+it down on every later ordered AR handshake. The request takes part in the
+arbitration once the count is zero, so it is granted in the cycle after the
+last of those handshakes at the earliest. A request offered while no ordered
+read waits in the stage can be granted in its first cycle. Because the copy
+is made from registers, ``ARREADY`` still reaches only flops.
+
+Reads never wait for writes, so the order cannot deadlock inside the manager.
+The subordinate must not hold ``ARREADY`` low until a write completes, because
+an ordered write would then wait for a read that waits for it.
+
+``flt_toe`` orders its placement write client, which carries the receive
+completions, behind the new-data and retransmission reads of
+``flt_tso_pair``. A completion reports ``snd_una``, and segmentation stops
+issuing reads below it a few cycles after it learns of the ACK, which is
+before the completion is offered. Reads that it issued earlier and that
+still wait for ``ARREADY`` therefore reach AR before the completion's write,
+which gives the order of doc/interface.rst, Byte rings.
+
 Errors
 ------
 
@@ -234,6 +274,8 @@ Every path through the manager is one register stage.
      - ``wr_rsp_valid_o`` in cycle k+1
    * - R handshake in cycle k
      - ``rd_rsp_valid_o`` in cycle k+1
+   * - last ordered AR handshake that an ordered write waits for, in cycle k
+     - that write request taken in cycle k+1 at the earliest
 
 The AW, W and AR outputs each go through a ``flt_skid`` stage, so the
 ``AxREADY`` and ``WREADY`` inputs reach only flops. ``bready`` and ``rready``
@@ -258,6 +300,9 @@ stalled, no burst that crosses 4 KiB, a W beat count equal to ``AWLEN`` + 1
 for every burst (``wlast`` exactly on the last beat), ``RLAST`` exactly on the
 beat that completes the burst, no B for an ID without an open burst, no R for
 a free slot, no EXOKAY, and no valid output or client ready while in reset.
+For the write order it asserts that the count of ordered reads in the AR
+stage never exceeds two and is zero whenever ``ARVALID`` is low, and that an
+ordered write never waits for more reads than the stage holds.
 
 Verification
 ------------
@@ -279,6 +324,11 @@ memory model checks that every W burst ends with ``wlast`` on beat ``AWLEN``
 and counts the reads outstanding. At the end every byte the clients wrote is
 compared with the model's memory, and a write anywhere else fails the test.
 
+Every client is ordered in this testbench (the default parameters). Each
+write request is marked, in the cycle it is first offered, with the number of
+reads taken before that cycle, and its AW and its first W beat must not show
+on the bus before that many AR handshakes have happened in earlier cycles.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 50 30
@@ -292,6 +342,11 @@ compared with the model's memory, and a write anywhere else fails the test.
    * - random
      - 600 writes and 600 reads per client, latency 0 to 40, ready 70 percent
      - routing, order, tags, responses, data
+   * - read order
+     - ``ARREADY`` held low, four reads offered, then after 20 cycles one
+       write offered and watched for 50 cycles before ``ARREADY`` returns
+     - two reads held in the AR stage, no AW or W of the write while they
+       wait
    * - read limit
      - 60 reads of 16 beats per client, latency 200 to 400
      - exactly 32 reads outstanding at the peak, never more
@@ -306,8 +361,8 @@ Bytes of writes that were open at the reset are left out of the final memory
 comparison, because they may or may not have reached memory. The test runs
 with ``scripts/unit_test.sh dv/unit/axi`` on seeds 1 to 3 with three read
 clients, and on seed 4 with five (``N_RD`` = 5, as in ``flt_toe``). All four
-runs pass. In ``make test-axi`` the five-client run completes 2,329 writes
-and 3,768 reads, 241 with an error response, with at most 32 reads
+runs pass. In ``make test-axi`` the five-client run completes 2,331 writes
+and 3,773 reads, 241 with an error response, with at most 32 reads
 outstanding.
 
 .. list-table::
@@ -317,15 +372,19 @@ outstanding.
    * - result (seed 1)
      - value
    * - bursts completed
-     - 2,331 writes and 2,248 reads, 228 with an error response
+     - 2,331 writes and 2,252 reads, 229 with an error response
    * - peak reads outstanding
      - 32
    * - peak writes of one client outstanding
      - 32
    * - bytes compared at the end
-     - 48,142
+     - 47,475
+   * - write bursts checked against earlier reads
+     - 2,341, of which 272 were offered while reads taken before them still
+       waited for AR
 
-A trial of the ASAP7 flow up to detailed placement (default build, slow
+A trial of the ASAP7 flow up to detailed placement, made before the write
+order was added (default build, slow
 corner, parasitics estimated from placement, ideal clock, 20 percent of the
 period on every port) met 533 MHz with 554 ps of slack, in 3,285 um^2 of cell
 area. Routing was not run.

@@ -754,18 +754,20 @@ Byte rings
 ~~~~~~~~~~
 
 Each connection has one receive ring and one send ring in host memory, each a power of two bytes. Stream
-byte s of the receive direction is placed at offset (s - IRS - 1) mod size, and byte s of the send
-direction is read from offset (s - ISS - 1) mod size. The engine writes only receive-ring bytes between
-the host's credit and the credit plus the ring size, and advertises that free space as its window, scaled.
-The host writes send data and then the connection's ``SEND_TAIL``. Send-ring bytes below snd_una, reported
-in receive completions, may be reused. After the report the engine reads no 32-byte beat of the send ring
-that lies wholly below that snd_una, and sends no byte below it that a read requested after the report
-brought in. No segment that starts at a MAC port more than N cycles after the completion's write carries a
-byte below that snd_una. N is 640 cycles in the 100G build and 4,200 in the four-port build. Cycles in which
-the MAC port holds tready low do not count, and every pure ACK, and for new data every retransmission, that
-starts on the port in between adds its length in words. A segment that the report enters is then sent from
-snd_una, with the IP ID it has when sent whole. The engine reads the send ring in whole 32-byte beats, so it may read up to 31
-bytes before the first and after the last byte it sends, always inside the ring, and ignores them.
+byte s of the receive direction is placed at offset (s - IRS - 1) mod size, and byte s of the send direction
+is read from offset (s - ISS - 1) mod size. The engine writes only receive-ring bytes between the host's
+credit and the credit plus the ring size, and advertises that free space as its window, scaled. The host
+writes send data and then the connection's ``SEND_TAIL``. Send-ring bytes below snd_una, reported in receive
+completions, may be reused. The engine issues a completion's write on AW and W only once every send-ring
+read that it requested before the write has been accepted on AR. No send-ring read accepted on AR after that
+write has started therefore covers a 32-byte beat that lies wholly below the reported snd_una, and no byte
+below it that such a read brings in is sent. No segment that starts at a MAC port more than N cycles after
+the completion's write carries a byte below that snd_una. N is 640 cycles in the 100G build and 4,200 in the
+four-port build. Cycles in which the MAC port holds tready low do not count, and every pure ACK, and for new
+data every retransmission, that starts on the port in between adds its length in words. A segment that the
+reported snd_una enters is then sent from it, with the IP ID it has when sent whole. The engine reads the send
+ring in whole 32-byte beats, so it may read up to 31 bytes before the first and after the last byte it
+sends, always inside the ring, and ignores them.
 
 Command completion
 ~~~~~~~~~~~~~~~~~~

@@ -360,13 +360,12 @@ into the segment table one cycle later, and the burst's request follows it.
 A report reaches the check that passes every segment three cycles after it
 arrives, and the checks inside the burst four cycles after it arrives.
 
-A request that ``flt_axi`` has taken cannot be withdrawn. Its AR skid buffer
-holds up to two reads while the host holds ``arready`` low, so a read taken
-just before a report can reach the AR channel after the receive completion
-that carries the report. Nothing in this unit or in the completion path
-waits for those reads at present, so the port rule of the interface note
-(Byte rings) can be broken while ``arready`` is low, as the ``b4x25_tx_cut``
-run of ``dv/unit/toe`` shows.
+A request that ``flt_axi`` has taken cannot be withdrawn, and up to two such
+reads can wait in its AR output stage while the host holds ``arready`` low.
+``flt_axi`` issues the placement writes, and with them the receive completion
+that carries the report, only after the new-data and retransmission reads
+taken before the write was offered have been accepted on AR (AXI4 manager,
+Writes after reads), so none of them reaches the bus after the completion.
 
 The payload sum of a trimmed segment can already hold bytes below the new
 first byte, from beats that landed before the trim. Its accumulator

@@ -383,11 +383,13 @@ outstanding.
      - 2,341, of which 272 were offered while reads taken before them still
        waited for AR
 
-A trial of the ASAP7 flow up to detailed placement, made before the write
-order was added (default build, slow
-corner, parasitics estimated from placement, ideal clock, 20 percent of the
-period on every port) met 533 MHz with 554 ps of slack, in 3,285 um^2 of cell
-area. Routing was not run.
+Synthesis of the unit alone (``make synth-flt_axi-100g``, default build,
+wire-load estimate) meets 533 MHz with 348 ps of setup slack in 3,255 um^2 of
+cell area. Its worst path is the read arbitration, from a client's request
+valid to its ready. A trial of the ASAP7 flow up to detailed placement, made
+before the write order was added (slow corner, parasitics estimated from
+placement, ideal clock, 20 percent of the period on every port), met 533 MHz
+with 554 ps of slack in 3,285 um^2. Routing was not run.
 
 Not yet run on this unit: ``make pnr``, formal proofs and coverage
 measurement.

@@ -274,19 +274,14 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   fragment frames, one every 4.15 cycles, and counts 52 in `PASS_DROP` (`b4x25_frag_rate`: 1,008 recorded,
   42 dropped), measured outside the 120 s limit that stops both runs in `make test-toe`. The requirements
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
-- `toe/b100_tx_cut`, `toe/b100_tx_cut_mix12`, `toe/b4x25_tx_cut_v6_8920`: the peer acknowledges go-backs
-  in steps of odd byte counts while their segments are being read, and the host refills the send ring at
-  every reported `snd_una`. Segments now leave trimmed to the reported `snd_una` within the bound of
-  doc/interface.rst, Byte rings, and carry no refill bytes, but these runs see one to four send-ring reads
-  below a reported `snd_una` reach the bus after the completion write that reported it. The traced cause
-  is the AR skid buffer of `flt_axi`, which holds reads that segmentation issued before it learnt of the
-  ACK while `arready` is low. A completion write that waits for those reads is not built.
 - `toe/b100_tx_rcut`, `toe/b4x25_tx_rcut`, `toe/b4x25_tx_rcut_sack`: the peer loses segments, sends
   duplicate ACKs (with SACK blocks in the `_sack` run) and then acknowledges in odd byte steps that land
-  inside a fast or partial-ACK retransmission whose reads are under way. The 100G run fails only on the
-  `flt_axi` AR skid reads above; `b100_tx_rcut_sack` passes. The four-port runs, not traced, also start
-  resends below the model's `snd_una`, send a segment whose TSval is lower than the one before, and count
-  more retransmissions than the model.
+  inside a fast or partial-ACK retransmission whose reads are under way. `b100_tx_rcut_sack` passes.
+  `b100_tx_rcut` reads no send-ring beat below a reported `snd_una` after the completion that
+  reported it, but it takes a course with one timeout in which two fast retransmissions start below the
+  model's `snd_una`, and it counts 13 retransmissions against the model's 14; not traced. The four-port
+  runs, not traced, also start resends below the model's `snd_una`, send a segment whose TSval is lower
+  than the one before, and count more retransmissions than the model.
 - `toe/b100_tx_timer_queued`, `toe/b4x25_tx_timer_queued`, `toe/b100_tx_timer_ring`,
   `toe/b4x25_tx_timer_ring`: the bench's copy of the timer was changed to the rule of doc/interface.rst
   (after a timeout the timer starts again when the go-back leaves) without reworking when the peer releases

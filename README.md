@@ -278,8 +278,9 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   duplicate ACKs (with SACK blocks in the `_sack` run) and then acknowledges in odd byte steps that land
   inside a fast or partial-ACK retransmission whose reads are under way. `b100_tx_rcut_sack` passes.
   `b100_tx_rcut` reads no send-ring beat below a reported `snd_una` after the completion that
-  reported it, but it takes a course with one timeout in which two fast retransmissions start below the
-  model's `snd_una`, and it counts 13 retransmissions against the model's 14; not traced. The four-port
+  reported it. Two of its fast retransmissions start at the MAC one cycle after the peer model queues the
+  ACK that passes their first byte, which the bench's fast-retransmission check allows no race for, and
+  it counts 13 retransmissions against the model's 14, which is not traced. The four-port
   runs, not traced, also start resends below the model's `snd_una`, send a segment whose TSval is lower
   than the one before, and count more retransmissions than the model.
 - `toe/b100_tx_timer_queued`, `toe/b4x25_tx_timer_queued`, `toe/b100_tx_timer_ring`,

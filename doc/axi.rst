@@ -345,8 +345,8 @@ on the bus before that many AR handshakes have happened in earlier cycles.
    * - read order
      - ``ARREADY`` held low, four reads offered, then after 20 cycles one
        write offered and watched for 50 cycles before ``ARREADY`` returns
-     - two reads held in the AR stage, no AW or W of the write while they
-       wait
+     - reads held in the AR stage (two on every seed), no AW or W of the
+       write while they wait
    * - read limit
      - 60 reads of 16 beats per client, latency 200 to 400
      - exactly 32 reads outstanding at the peak, never more

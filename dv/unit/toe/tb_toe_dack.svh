@@ -247,6 +247,165 @@
     $display("[%0d] FIGURE %s build %0d: %0d pure ACKs after the data segment", cycle, label, BUILD, late);
   endtask
 
+  // MANY CONNECTIONS
+  // Each connection gets one lone segment, all within a few hundred cycles,
+  // so that many delayed ACKs come due together. Every ACK must leave within
+  // the bound of one delayed ACK plus 66 cycles for each other due ACK.
+  localparam int unsigned DackManyFirst = 300;
+  localparam int unsigned DackOtherCycles = 66;
+  localparam int unsigned DackManyScan = 20_000;  // past one round of the scan at full size
+
+  bit              dack_many_on = 1'b0;
+  longint          dack_many_stop[int unsigned];
+  longint unsigned dack_many_confirmed[int unsigned];
+  longint unsigned dack_many_acked[int unsigned];  // first beat of the first ACK of the segment
+  bytes_t          dack_many_wire[Ports];
+  longint unsigned dack_many_start[Ports];
+
+  function automatic void dack_many_seen(int unsigned port);
+    flt_peer_pkg::peer_egress_t e;
+    string       key;
+    int unsigned number;
+    flt_peer_pkg::peer_parse_egress(dack_many_wire[port], port, e);
+    if (!e.tcp || (e.flags & 8'h10) == 0) return;
+    key = tuple_key(port, e.ipv6 ? e.dst_addr : {e.dst_addr[31:0], 96'h0},
+                    e.ipv6 ? e.src_addr : {e.src_addr[31:0], 96'h0}, e.dst_port, e.src_port);
+    if (!conn_by_tuple.exists(key)) return;
+    number = conn_by_tuple[key];
+    if (!dack_many_stop.exists(number) || dack_many_acked.exists(number)) return;
+    if (offset_of(number, e.ack, dack_many_stop[number]) >= dack_many_stop[number])
+      dack_many_acked[number] = dack_many_start[port];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!bench_rst_n || !dack_many_on) begin
+      for (int p = 0; p < Ports; p++) dack_many_wire[p].delete();
+    end else begin
+      foreach (dack_many_stop[n])
+        if (!dack_many_confirmed.exists(n) && conns[n].written >= dack_many_stop[n]) dack_many_confirmed[n] = cycle;
+      for (int p = 0; p < Ports; p++) begin
+        if (tx_tvalid[p] && tx_tready[p]) begin
+          if (dack_many_wire[p].size() == 0) dack_many_start[p] = cycle;
+          for (int i = 0; i < PortBytes; i++) if (tx_tkeep[p][i]) dack_many_wire[p].push_back(tx_tdata[p][8*i+:8]);
+          if (tx_tlast[p]) begin
+            dack_many_seen(p);
+            dack_many_wire[p].delete();
+          end
+        end
+      end
+    end
+  end
+
+  // Plusargs: dack_conns, dack_spread (cycles over which the segments are
+  // queued), dack_latency_low and dack_latency_high (host memory response delay).
+  task automatic dack_many(string label);
+    int unsigned numbers[$];
+    int unsigned order[$];
+    int unsigned count;
+    int unsigned spread;
+    int unsigned latency_low;
+    int unsigned latency_high;
+    int unsigned late;
+    int unsigned missing;
+    longint      bound;
+    longint      worst;
+    longint unsigned last_confirmed;
+    longint unsigned sent;
+    counters_t   base;
+    if (!$value$plusargs("dack_conns=%d", count)) count = 36;
+    if (!$value$plusargs("dack_spread=%d", spread)) spread = 400;
+    if (!$value$plusargs("dack_latency_low=%d", latency_low)) latency_low = 4;
+    if (!$value$plusargs("dack_latency_high=%d", latency_high)) latency_high = 40;
+    bound = dack_bound + longint'(count - 1) * DackOtherCycles;
+    host.memory.min_latency = latency_low;
+    host.memory.max_latency = latency_high;
+
+    // connections with the host's credit held
+    dack_many_stop.delete();
+    dack_many_confirmed.delete();
+    dack_many_acked.delete();
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned n;
+      n = DackManyFirst + i;
+      plan_connection(n, i % Ports, 16, DackSmallBytes);
+      credit_held[n] = 1'b1;
+      numbers.push_back(n);
+    end
+    read_counters(base);
+    install_all(numbers);
+    dack_many_on = 1'b1;
+
+    // one lone segment each, in random order
+    order = numbers;
+    order.shuffle();
+    sent = cycle;
+    foreach (order[i]) begin
+      int unsigned n;
+      flt_ref_pkg::rx_model     model;
+      flt_ref_pkg::rx_segment_t segment;
+      flt_ref_pkg::rx_outcome_t outcome;
+      n = order[i];
+      model = new(conns[n].block.irs, conns[n].block.rcv_nxt, conns[n].block.rx_credit, 16,
+                  conns[n].block.rcv_wscale[3:0], conns[n].block.mss, 1'b0, 32'h0);
+      segment = '{seq: seq_of(n, 0), payload_len: DackSmallBytes, flags: 8'h10, ts_valid: 1'b0, ts_val: 32'h0,
+                  check: flt_ref_pkg::RX_CHECK_OK, headers_lost: 1'b0};
+      outcome = model.segment(segment);
+      if (outcome.ack != flt_ref_pkg::RX_ACK_DELAYED)
+        error($sformatf("%s: the model gives a %s ACK for the lone segment of conn %0d", label, outcome.ack.name(), n));
+      dack_many_stop[n] = DackSmallBytes;
+      conns[n].total = DackSmallBytes;
+      send_segment(n, 0, DackSmallBytes, 8'h10);
+      conns[n].next_send = DackSmallBytes;
+      repeat ($urandom_range(2 * spread / count)) @(negedge clk);
+    end
+    $display("[%0d] dack: %0d segments queued over %0d cycles", cycle, count, cycle - sent);
+
+    // every ACK against its bound
+    last_confirmed = 0;
+    forever begin
+      if (dack_many_confirmed.size() == count && dack_many_acked.size() == count) break;
+      if (dack_many_confirmed.size() < count && cycle >= sent + DackConfirmCycles) break;
+      if (dack_many_confirmed.size() == count) begin
+        if (last_confirmed == 0)
+          foreach (dack_many_confirmed[n]) if (dack_many_confirmed[n] > last_confirmed) last_confirmed = dack_many_confirmed[n];
+        if (cycle >= last_confirmed + bound + DackManyScan) break;
+      end
+      @(negedge clk);
+    end
+    late = 0;
+    missing = 0;
+    worst = -1;
+    foreach (numbers[i]) begin
+      int unsigned n;
+      longint      delay;
+      n = numbers[i];
+      if (!dack_many_confirmed.exists(n)) begin
+        error($sformatf("%s: segment of conn %0d not confirmed within %0d cycles", label, n, DackConfirmCycles));
+        continue;
+      end
+      if (!dack_many_acked.exists(n)) begin
+        missing++;
+        error($sformatf("%s: no ACK of conn %0d within %0d cycles of its confirmation at %0d, bound %0d", label, n,
+                        cycle - dack_many_confirmed[n], dack_many_confirmed[n], bound));
+        continue;
+      end
+      delay = longint'(dack_many_acked[n]) - longint'(dack_many_confirmed[n]);
+      if (delay > worst) worst = delay;
+      if (delay > bound) begin
+        late++;
+        error($sformatf("%s: delayed ACK of conn %0d leaves %0d cycles after its confirmation at %0d, %0d due ACKs with DACK_TICKS %0d of %0d cycles allow %0d",
+                        label, n, delay, dack_many_confirmed[n], count, dack_ticks, dack_tick_cycles, bound));
+      end
+    end
+    $display("[%0d] FIGURE %s build %0d: %0d connections, DACK_TICKS %0d, tick %0d cycles, confirmation to ACK at most %0d cycles, bound %0d, %0d late, %0d missing",
+             cycle, label, BUILD, count, dack_ticks, dack_tick_cycles, worst, bound, late, missing);
+
+    wait_streams(numbers, 50_000);
+    check_streams(numbers, label);
+    check_rx_counters(label, base);
+    dack_many_on = 1'b0;
+  endtask
+
   // TEST
   task automatic test_dack();
     int unsigned numbers[$];
@@ -284,6 +443,10 @@
                                                      dack_tick_cycles));
       reg_read(RegDackTicks, value);
       if (value != dack_ticks) error($sformatf("%s: DACK_TICKS reads %0d, %0d was written", label, value, dack_ticks));
+    end
+    if (mode == "many") begin
+      dack_many(label);
+      return;
     end
     plan_connection(DackConn, Ports - 1, 16, 0);
     if (mode == "data") begin

@@ -293,6 +293,18 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   its held ACKs, so no ACK is released and the runs end at their watchdog. `toe/b100_tx_timer_double`: the
   fifth resend comes 4,680 cycles after the fourth with `RTO_MAX` at 4,000 cycles, over the bench's
   allowance of 600; not traced.
+- `toe/b4x25_rx_dack_many36`, `_many80`, `_many120`, `toe/b100_rx_dack_many36`, `_many120`: one lone
+  100-byte segment on each of 36 to 120 connections with `DACK_TICKS` 1 of 100 cycles and host writes
+  answered after 60 to 200 cycles. A connection whose timer fires before the write response that confirms
+  its segment is marked fired, and the gate write that later makes its ACK due loses its push into the
+  firing queue when another connection fires in the same cycle or the queue is full. The ACK then waits
+  for the scan, 8,300 to 14,000 cycles, against the bound of doc/interface.rst, Where requests meet
+  (2,630 cycles for 36 connections, 8,174 for 120).
+- `toe/b100_tsval_paths`, `toe/b4x25_tsval_paths`: two connections with timestamps and SACK, a timestamp
+  unit of 2,000 cycles and a peer that loses 3 % of the segments. A fast retransmission leaves ahead of new
+  data granted before it and carries a TSval one unit higher, so the new data leaves with a lower TSval
+  and the peer drops it under PAWS (RFC 7323 section 5.3). The bench checks on every run that no data
+  segment leaves below the TSval of an earlier segment of its connection.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

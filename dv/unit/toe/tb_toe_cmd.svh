@@ -25,7 +25,10 @@
   int unsigned     cmd_late_reads = 0;
   int unsigned     cmd_open_at_done = 0;
   int unsigned     cmd_late_frames = 0;
+  int unsigned     cmd_late_acks = 0;       // pure ACKs among the late frames
+  longint unsigned cmd_last_ack = 0;        // first beat of the connection's latest pure ACK
   int unsigned     cmd_ready_percent = 100; // MAC transmit ready of the connection's port
+  int unsigned     cmd_rx_length = CmdRxMss; // peer's segments
   bytes_t          cmd_frame[Ports];
   longint unsigned cmd_frame_start[Ports];
 
@@ -34,16 +37,22 @@
     flt_peer_pkg::peer_egress_t e;
     logic [31:0] stop;
     flt_peer_pkg::peer_parse_egress(frame, port, e);
-    if (!e.tcp || port != cmd_port || e.dst_port != cmd_remote_port || e.src_port != cmd_local_port ||
-        e.payload_len == 0)
-      return;
-    stop = e.seq + 32'(e.payload_len);
+    if (!e.tcp || port != cmd_port || e.dst_port != cmd_remote_port || e.src_port != cmd_local_port) return;
+
+    // pure ACKs count as frames of the old generation too
     if (cmd_closed && cycle > cmd_done_cycle) begin
       cmd_late_frames++;
+      if (e.payload_len == 0) cmd_late_acks++;
       if (cmd_late_frames <= 5)
-        fail($sformatf("conn %0d: segment %08h+%0d of the old generation on the wire from cycle %0d to %0d, completion written at %0d",
-                       CmdNumber, e.seq, e.payload_len, start, cycle, cmd_done_cycle));
+        fail($sformatf("conn %0d: %s %08h+%0d ACK %08h of the old generation on the wire from cycle %0d to %0d, completion written at %0d",
+                       CmdNumber, (e.payload_len == 0) ? "pure ACK" : "segment", e.seq, e.payload_len, e.ack, start,
+                       cycle, cmd_done_cycle));
     end
+    if (e.payload_len == 0) begin
+      cmd_last_ack = start;
+      return;
+    end
+    stop = e.seq + 32'(e.payload_len);
     if ($signed(stop - cmd_wire_end) > 0) cmd_wire_end = stop;
     cmd_wire_last = stop;
   endfunction
@@ -76,6 +85,8 @@
         cmd_watch = 1'b0;
         cmd_closed = 1'b1;
         cmd_done_cycle = cycle;
+        $display("[%0d] cmd: completion written, latest pure ACK started %0d cycles before", cycle,
+                 cycle - cmd_last_ack);
         if (cmd_reads_open != 0) begin
           cmd_open_at_done += cmd_reads_open;
           fail($sformatf("conn %0d: %0d send-ring reads not yet returned when the command's completion is written",
@@ -133,7 +144,7 @@
     conns[number].block.tx_ring_log2 = 8'(CmdTxRingLog2);
     planned[number].delete();
     // resends after each install take lengths from the plan too
-    repeat (2 * (rx_bytes / CmdRxMss) + 64) planned[number].push_back(CmdRxMss);
+    repeat (2 * (rx_bytes / cmd_rx_length) + 64) planned[number].push_back(cmd_rx_length);
     cmd_port = conns[number].port;
     cmd_remote_port = conns[number].block.remote_port;
     cmd_local_port = conns[number].block.local_port;
@@ -279,7 +290,8 @@
   // cmd_gap_high (cycles from an install to the next command), cmd_settle,
   // cmd_ready (percent of cycles the MAC takes a beat), cmd_memory_ready and
   // cmd_memory_latency (host memory ready percent and longest response delay),
-  // cmd_rto (ticks of 32 cycles, 0 for the default) and cmd_abort.
+  // cmd_rto (ticks of 32 cycles, 0 for the default), cmd_rx_length (peer's
+  // segments) and cmd_abort.
   task automatic test_cmd_cut();
     int unsigned number;
     int unsigned rounds;
@@ -312,6 +324,7 @@
     if (!$value$plusargs("cmd_memory_ready=%d", memory_ready)) memory_ready = 100;
     if (!$value$plusargs("cmd_memory_latency=%d", memory_latency)) memory_latency = 40;
     if (!$value$plusargs("cmd_rto=%d", rto_ticks)) rto_ticks = 0;
+    if (!$value$plusargs("cmd_rx_length=%d", cmd_rx_length)) cmd_rx_length = CmdRxMss;
     abort = $test$plusargs("cmd_abort");
 
     cmd_start(rto_ticks);
@@ -366,8 +379,8 @@
                        peer_rx[number].rcv_nxt - conns[number].block.iss - 32'd1, cmd_posted));
       peer_rx[number].final_check();
     end
-    $display("[%0d] FIGURE cmd: %0d commands, %0d send-ring reads after a completion, %0d reads open at a completion, %0d old segments on the wire after a completion",
-             cycle, rounds, cmd_late_reads, cmd_open_at_done, cmd_late_frames);
+    $display("[%0d] FIGURE cmd: %0d commands, %0d send-ring reads after a completion, %0d reads open at a completion, %0d old frames on the wire after a completion (%0d pure ACKs)",
+             cycle, rounds, cmd_late_reads, cmd_open_at_done, cmd_late_frames, cmd_late_acks);
     cmd_on = 1'b0;
     tx_hold[cmd_port] = 1'b0;
     pass_egress_on = 1'b0;

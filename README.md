@@ -305,6 +305,11 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   data granted before it and carries a TSval one unit higher, so the new data leaves with a lower TSval
   and the peer drops it under PAWS (RFC 7323 section 5.3). The bench checks on every run that no data
   segment leaves below the TSval of an earlier segment of its connection.
+- `toe/b4x25_cmd_ack_retrieve`: one connection sends 8,920-byte segments and receives 536-byte ones on a
+  port that takes a beat in 60 % of cycles, and is retrieved and installed again five times. Pure ACKs of
+  the old generation reach the wire after the completion of a RETRIEVE (13 in the last round), against
+  doc/ctrl.rst, because the send-context write waits only for frames of the new-data and retransmission
+  classes. The cmd bench checks pure ACKs as well as data segments after every completion.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

@@ -309,7 +309,8 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   port that takes a beat in 60 % of cycles, and is retrieved and installed again five times. Pure ACKs of
   the old generation reach the wire after the completion of a RETRIEVE (13 in the last round), against
   doc/ctrl.rst, because the send-context write waits only for frames of the new-data and retransmission
-  classes. The cmd bench checks pure ACKs as well as data segments after every completion.
+  classes. The cmd bench checks pure ACKs as well as data segments after every completion. The run
+  takes longer than the 120 s limit of listed runs, so in `make test-toe` it stops at that limit.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

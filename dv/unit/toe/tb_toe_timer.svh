@@ -4,10 +4,14 @@
   // before it is acknowledged, restarts with each ACK of new data, stops when
   // every byte sent is acknowledged, and its interval doubles at each timeout
   // up to RTO_MAX. A timeout stops it until the segment that resends snd_una
-  // leaves or an ACK of new data comes (doc/interface.rst, transmit section). The model takes
-  // a timeout when this copy expires, and the peer releases ACKs only away
-  // from those deadlines, so the engine and the model see the same
-  // timeouts. TX_RETRANSMITS and counter 4 are compared with the model's.
+  // leaves or an ACK of new data comes (doc/interface.rst, transmit section).
+  // A segment leaves when segmentation hands its first beat to the egress,
+  // up to one frame time of the port before its first beat at the MAC, so
+  // the copy keeps the deadline and how much sooner the engine may fire.
+  // The model takes a timeout when this copy expires, and the peer releases
+  // an ACK only where it reaches the engine before the earliest firing, so
+  // the engine and the model see the same timeouts. TX_RETRANSMITS and
+  // counter 4 are compared with the model's.
   //
   // The held-ACK tests do not compare cwnd and ssthresh at RETRIEVE. Segments
   // of the first flight still leave after a timeout and raise the model's
@@ -18,8 +22,11 @@
   localparam longint      TimerEarly = 100;       // a resend may come this much sooner, beyond tick rounding
   localparam longint      TimerLate = 600;        // firing, read and egress of a resend, its last beat
   localparam longint      TimerGoBackRace = 1200; // ACK latency, the longest read and egress of a go-back read before it
+  localparam longint      TimerFrameCycles = longint'((1460 + 78) * 8 * ClockMhz / (PortGbps * 1000.0)) + 1;
 
   longint unsigned timer_deadline = 0;    // 0 while stopped
+  longint unsigned timer_spread = 0;      // the engine may fire this much before the deadline
+  longint unsigned timer_una_resend = 0;  // first beat of the last resend of snd_una
   longint unsigned timer_interval = 0;    // present RTO in cycles
   longint unsigned timer_interval_max = 0;
   longint unsigned timer_flight_seen = 0;
@@ -27,7 +34,8 @@
   bit              timer_wait_resend = 0; // stopped by a timeout until the resend of snd_una leaves
   longint unsigned timer_fired[$];        // cycles of the model's timeouts
   longint          timer_fired_sent[$];   // highest offset on the wire at each of them
-  longint unsigned timer_resend_cycles[$];
+  longint unsigned timer_resend_cycles[$];   // first beat of each resend
+  longint          timer_behind = -1;     // highest offset sent when the first resend left
   longint          timer_resend_offsets[$];
   int unsigned     timer_resends_seen = 0;
   bit              timer_trace = 1'b0;    // log each timeout, ACK and TX_RETRANSMITS step
@@ -36,6 +44,8 @@
 
   function automatic void timer_reset(int unsigned rto_ticks, int unsigned rto_max_ticks);
     timer_deadline = 0;
+    timer_spread = 0;
+    timer_una_resend = 0;
     timer_interval = longint'(rto_ticks) * TimerTickCycles;
     timer_interval_max = longint'(rto_max_ticks) * TimerTickCycles;
     timer_flight_seen = 0;
@@ -48,19 +58,29 @@
     timer_resends_seen = 0;
   endfunction
 
+  // Starts the timer copy from a segment that left, seen at the MAC port
+  function automatic void timer_start_at(longint unsigned start);
+    timer_deadline = start + timer_interval + TimerFiring;
+    timer_spread = 2 * TimerFiring + TimerFrameCycles;
+  endfunction
+
   // One cycle of the timer copy, after the segments of the cycle were seen
   function automatic void timer_step(int unsigned number);
     // start by a flight
     if (tx_flight_cycle.exists(number) && tx_flight_cycle[number] != timer_flight_seen) begin
-      longint unsigned from;
       timer_flight_seen = tx_flight_cycle[number];
-      from = timer_flight_seen;
-      if (timer_released != 0 && timer_released + TimerAckLatency > from) from = timer_released + TimerAckLatency;
-      timer_deadline = from + timer_interval + TimerFiring;
+      timer_start_at(timer_flight_seen);
+      if (timer_released != 0 && timer_released + TimerAckLatency > timer_flight_seen) begin
+        timer_deadline = timer_released + TimerAckLatency + timer_interval + TimerFiring;
+        timer_spread = TimerAckLatency + 2 * TimerFiring + TimerFrameCycles;
+      end
     end
 
     // expiry
     if (timer_deadline != 0 && cycle >= timer_deadline) begin
+      longint unsigned earliest;
+      earliest = timer_deadline - timer_spread;
+      timer_deadline = 0;
       if (tx_models[number].timeout()) begin
         tx_conns[number].timeouts++;
         tx_rto_log[number] = cycle;
@@ -71,27 +91,39 @@
                    cycle, timer_fired.size(), tx_conns[number].acked, tx_conns[number].sent_end,
                    tx_conns[number].delivered, timer_interval);
         timer_interval = (2 * timer_interval > timer_interval_max) ? timer_interval_max : 2 * timer_interval;
-        timer_deadline = 0;
         timer_wait_resend = 1'b1;
-      end else begin
-        timer_deadline = 0;
+
+        // The engine fired sooner and its resend of snd_una is already out
+        if (timer_una_resend >= earliest) begin
+          timer_start_at(timer_una_resend);
+          timer_wait_resend = 1'b0;
+        end
       end
     end
 
     // resends on the wire
     while (tx_retx_log.exists(number) && timer_resends_seen < tx_retx_log[number].size()) begin
+      longint unsigned start;
+      start = tx_retx_start[number][timer_resends_seen];
       if (timer_trace)
-        $display("[%0d] timer: resend at %0d, model snd_una %0d", cycle, tx_retx_log[number][timer_resends_seen],
-                 tx_conns[number].acked);
-      if (timer_wait_resend && timer_deadline == 0 &&
-          tx_retx_log[number][timer_resends_seen] <= tx_conns[number].acked) begin
-        timer_deadline = tx_retx_start[number][timer_resends_seen] + timer_interval + TimerFiring;
-        timer_wait_resend = 1'b0;
+        $display("[%0d] timer: resend at %0d from cycle %0d, model snd_una %0d", cycle,
+                 tx_retx_log[number][timer_resends_seen], start, tx_conns[number].acked);
+      if (tx_retx_log[number][timer_resends_seen] <= tx_conns[number].acked) begin
+        timer_una_resend = start;
+        if (timer_wait_resend && timer_deadline == 0) begin
+          timer_start_at(start);
+          timer_wait_resend = 1'b0;
+        end
       end
       timer_resend_offsets.push_back(tx_retx_log[number][timer_resends_seen]);
-      timer_resend_cycles.push_back(cycle);
+      timer_resend_cycles.push_back(start);
       timer_resends_seen++;
     end
+  endfunction
+
+  // An ACK released now reaches the engine before the running timer can fire
+  function automatic bit timer_ack_clear();
+    return timer_deadline == 0 || cycle + TimerAckLatency + TimerFiring < timer_deadline - timer_spread;
   endfunction
 
   // Releases one ACK of new data, which restarts or stops the timer copy.
@@ -103,9 +135,10 @@
     if (timer_trace)
       $display("[%0d] timer: ACK %0d released, sent to %0d", cycle, offset, tx_conns[number].sent_end);
     timer_wait_resend = 1'b0;
-    if (tx_conns[number].sent_end > tx_conns[number].acked)
+    if (tx_conns[number].sent_end > tx_conns[number].acked) begin
       timer_deadline = cycle + TimerAckLatency + timer_interval + TimerFiring;
-    else timer_deadline = 0;
+      timer_spread = TimerAckLatency + 2 * TimerFiring;
+    end else timer_deadline = 0;
   endfunction
 
   // Refills the send ring up to one ring above the reported snd_una.
@@ -132,6 +165,7 @@
     longint unsigned release_at;
     longint unsigned begun;
     int unsigned     fired_seen;
+    int unsigned     skipped;
     ring = longint'(1) << ring_log2;
     total = rings * ring;
     tx_start(label, TimerTickCycles, rto_ticks, rto_max_ticks);
@@ -151,6 +185,8 @@
 
     release_at = 0;
     fired_seen = 0;
+    skipped = 0;
+    timer_behind = -1;
     begun = cycle;
     while ((tx_conns[number].posted < total || !tx_conn_delivered(number)) && cycle - begun < limit) begin
       @(negedge clk);
@@ -159,18 +195,19 @@
       // one cumulative ACK after the timeouts
       if (timer_fired.size() != fired_seen) begin
         fired_seen = timer_fired.size();
-        if (fired_seen >= hold_timeouts) begin
-          release_at = cycle + $urandom_range(delay_high, delay_low);
-          // The ACK must reach the engine before the restarted timer can fire.
-          if (release_at + TimerAckLatency + 2 * TimerFiring > timer_deadline)
-            release_at = timer_deadline - TimerAckLatency - 2 * TimerFiring;
-          if (release_at < cycle) release_at = cycle;
-        end
+        if (fired_seen >= hold_timeouts) release_at = cycle + $urandom_range(delay_high, delay_low);
       end
+      // A go-back that left meanwhile may have restarted the timer. An ACK
+      // that could meet its expiry is dropped, and the next timeout brings
+      // the next one.
       if (release_at != 0 && cycle >= release_at) begin
         release_at = 0;
-        timer_release(number, tx_conns[number].delivered);
+        if (timer_ack_clear()) timer_release(number, tx_conns[number].delivered);
+        else skipped++;
       end
+
+      // go-back queued behind the flight
+      if (timer_fired.size() != 0 && timer_behind < 0 && timer_resends_seen != 0) timer_behind = tx_conns[number].sent_end;
 
       timer_refill(number, ring, total);
 
@@ -182,6 +219,8 @@
         timer_counter_seen = value;
       end
     end
+    $display("[%0d] FIGURE %s: first go-back after the flight had left to %0d, %0d sent at the first timeout, %0d ACKs dropped near a deadline",
+             cycle, label, timer_behind, (timer_fired_sent.size() != 0) ? timer_fired_sent[0] : 0, skipped);
     if (tx_conns[number].posted < total || !tx_conn_delivered(number))
       tx_fail($sformatf("%s: %0d of %0d bytes acknowledged after %0d cycles", label, tx_conns[number].acked,
                         total, cycle - begun));
@@ -203,7 +242,9 @@
   // TEST: A SEND RING LONGER THAN THE RTO
   // A whole ring takes longer on the wire than the RTO, so the first
   // timeout comes while the flight is still leaving and its go-back waits
-  // behind it. The RTO is fixed (RTO_MAX equal to RTO_MIN).
+  // behind it. The RTO is fixed (RTO_MAX equal to RTO_MIN). The peer
+  // acknowledges what it holds after each timeout, the host refills the
+  // ring behind the completions, and two rings go through.
   task automatic test_timer_ring();
     int unsigned number;
     int unsigned rto_ticks;
@@ -214,16 +255,21 @@
                     600_000);
     timer_report("tx_timer_ring", number);
     if (tx_conns[number].timeouts == 0) tx_fail("tx_timer_ring: no timeout");
+    else if (timer_behind <= timer_fired_sent[0])
+      tx_fail($sformatf("tx_timer_ring: the flight had left (to %0d) before the first timeout", timer_fired_sent[0]));
     tx_wait_quiet(2000);
     tx_finish("tx_timer_ring", tx_conns[number].retransmits, 1'b0);
   endtask
 
   // TEST: TIMEOUTS WHILE THE GO-BACK WAITS BEHIND THE FLIGHT
-  // The RTO is about a quarter of the ring's wire time and doubles once, so
-  // two timeouts come before the first go-back can leave. The peer then
-  // acknowledges what it holds 100 to 400 cycles later, before the queued
-  // go-backs reach the port. A go-back read before that ACK arrived may
-  // still leave, within TimerGoBackRace of it.
+  // The RTO is about a quarter of the ring's wire time, so the first
+  // timeout comes while most of the ring is still granted in segmentation,
+  // and its go-back leaves behind those grants. The timer then runs the
+  // doubled interval from the go-back, and the peer holds its ACKs across
+  // that second timeout too. It acknowledges what it holds 100 to 400
+  // cycles after the second, while the second go-back may be read. A
+  // go-back read before that ACK arrived may still leave, within
+  // TimerGoBackRace of it.
   task automatic test_timer_queued();
     int unsigned number;
     int unsigned rto_ticks;
@@ -233,8 +279,9 @@
                     400_000);
     timer_report("tx_timer_queued", number);
     if (timer_fired.size() < 2) tx_fail("tx_timer_queued: fewer than two timeouts");
-    else if (timer_fired_sent[1] >= tx_conns[number].posted)
-      tx_fail("tx_timer_queued: the whole flight had left before the second timeout");
+    else if (timer_behind <= timer_fired_sent[0] + longint'(tx_conns[number].mss))
+      tx_fail($sformatf("tx_timer_queued: the first go-back left with the flight sent to %0d, %0d at the timeout",
+                        timer_behind, timer_fired_sent[0]));
     tx_wait_quiet(2000);
     tx_finish("tx_timer_queued", tx_conns[number].retransmits, 1'b0);
   endtask
@@ -267,8 +314,10 @@
       @(negedge clk);
       timer_step(number);
     end
-    repeat (TimerLate) @(negedge clk);
-    timer_step(number);
+    repeat (TimerLate) begin
+      @(negedge clk);
+      timer_step(number);
+    end
     timer_release(number, tx_conns[number].delivered);
     tx_wait_delivered("tx_timer_double", 100_000);
     repeat (2000) @(negedge clk);

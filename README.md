@@ -287,12 +287,6 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   `flt_axi` AR skid reads above; `b100_tx_rcut_sack` passes. The four-port runs, not traced, also start
   resends below the model's `snd_una`, send a segment whose TSval is lower than the one before, and count
   more retransmissions than the model.
-- `toe/b100_tx_timer_queued`, `toe/b4x25_tx_timer_queued`, `toe/b100_tx_timer_ring`,
-  `toe/b4x25_tx_timer_ring`: the bench's copy of the timer was changed to the rule of doc/interface.rst
-  (after a timeout the timer starts again when the go-back leaves) without reworking when the peer releases
-  its held ACKs, so no ACK is released and the runs end at their watchdog. `toe/b100_tx_timer_double`: the
-  fifth resend comes 4,680 cycles after the fourth with `RTO_MAX` at 4,000 cycles, over the bench's
-  allowance of 600; not traced.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

@@ -1510,6 +1510,7 @@ module tb_toe #(
 `include "tb_toe_recov.svh"
 `include "tb_toe_rcut.svh"
 `include "tb_toe_timer.svh"
+`include "tb_toe_rto.svh"
 
   int unsigned base_code = 0;
   int unsigned base_frames;
@@ -1628,6 +1629,7 @@ module tb_toe #(
                    else if (is_recov_test(test)) run_recov_test(test);
                    else if (is_rcut_test(test)) run_rcut_test(test);
                    else if (is_timer_test(test)) run_timer_test(test);
+                   else if (is_rto_test(test)) run_rto_test(test);
                    else error($sformatf("unknown test %s", test));
     endcase
     if (base_code != 0) wait (base_done);

@@ -17,10 +17,10 @@
   //   both checksums right, so a read that lands after a refill shows;
   // - no segment that starts at the MAC more than TxCutReportBound cycles
   //   after a report carries a byte below that snd_una. Only cycles with
-  //   tready high count, and every pure ACK that starts on the port in
-  //   between adds its length in words. Retransmission-path segments would
-  //   add theirs too, and the test fails if one is sent, because it does not
-  //   count them.
+  //   tready high count, and every pure ACK, and for new data every
+  //   retransmission, that starts on the port in between adds its length in
+  //   words. The test fails a connection that sends on the retransmission
+  //   path, so every segment is judged as new data.
   // A go-back segment below the model's snd_una is a resend that the rule
   // allows (one that starts within the bound) or one that it fails, so the
   // transmit checks leave it to this file. A segment trimmed to start at an
@@ -43,6 +43,7 @@
   localparam int unsigned TxCutRtoHigh = (Ports == 1) ? 800 : 1400;
 
   bit              cut_on = 1'b0;
+  bit              cut_count = 1'b0;            // another test counts the reports of the connections in cut_conn
   bit              cut_conn[int unsigned];
   longint unsigned cut_read_cycle[longint];     // last AR of each stream beat, by tx_key
   bit              cut_acked[longint];          // offsets of the stepped ACKs, by tx_key
@@ -162,7 +163,8 @@
       while (cut_aw_addr.size() != 0 && cut_w_data.size() != 0) begin
         host_addr_t address;
         address = cut_aw_addr[0] + host_addr_t'(32 * cut_w_beat);
-        if (cut_on && address >= host.rc_base && address < host.rc_base + (host_addr_t'(32) << host.rc_log2))
+        if ((cut_on || cut_count) && address >= host.rc_base &&
+            address < host.rc_base + (host_addr_t'(32) << host.rc_log2))
           cut_completion(cut_w_data[0], cut_w_cycle[0], cut_w_ready[0]);
         void'(cut_w_data.pop_front());
         void'(cut_w_cycle.pop_front());
@@ -178,6 +180,35 @@
   end
 
   // SEGMENTS AGAINST THE REPORTS
+  // Finds the first report that passed a segment's first byte before the
+  // segment started at the MAC. Returns its snd_una, or 0 for none, with the
+  // port's ready cycles since the report and the bound that the words of
+  // pure ACKs and, for new data, of retransmissions started in between
+  // raise.
+  function automatic longint cut_report_passed(int unsigned number, int unsigned port, longint offset,
+                                               longint unsigned start, longint unsigned ready, bit retx_path,
+                                               output longint since, output longint bound);
+    since = 0;
+    bound = TxCutReportBound;
+    if (!cut_report_value.exists(number)) return 0;
+    foreach (cut_report_value[number][i]) begin
+      longint unsigned from;
+      from = cut_report_cycle[number][i];
+      if (from >= start) break;
+      if (cut_report_value[number][i] > offset) begin
+        since = longint'(ready - cut_report_ready[number][i]);
+        foreach (cut_ack_cycle[port][k])
+          if (cut_ack_cycle[port][k] > from && cut_ack_cycle[port][k] < start) bound += cut_ack_words[port][k];
+        if (!retx_path)
+          foreach (tx_retx_path_cycle[port][k])
+            if (tx_retx_path_cycle[port][k] > from && tx_retx_path_cycle[port][k] < start)
+              bound += tx_retx_path_words[port][k];
+        return cut_report_value[number][i];
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic void cut_segment_seen(int unsigned port, bytes_t frame, longint unsigned start,
                                            longint unsigned ready);
     flt_ref_tx_pkg::tx_parsed_t parsed;
@@ -195,6 +226,7 @@
       cut_ack_words[port].push_back((frame.size() + PortBytes - 1) / PortBytes);
       return;
     end
+    if (!cut_on) return;
     key = tuple_key(port, parsed.h.dst_ip, parsed.h.src_ip, parsed.h.dst_port, parsed.h.src_port);
     if (!tx_by_tuple.exists(key) || !cut_conn.exists(tx_by_tuple[key])) return;
     number = tx_by_tuple[key];
@@ -216,23 +248,7 @@
       end
     end
 
-    // first report that passed the segment's first byte before it started
-    reported = 0;
-    since = 0;
-    bound = TxCutReportBound;
-    if (cut_report_value.exists(number)) begin
-      foreach (cut_report_value[number][i]) begin
-        if (cut_report_cycle[number][i] >= start) break;
-        if (cut_report_value[number][i] > offset) begin
-          reported = cut_report_value[number][i];
-          since = longint'(ready - cut_report_ready[number][i]);
-          foreach (cut_ack_cycle[port][k])
-            if (cut_ack_cycle[port][k] > cut_report_cycle[number][i] && cut_ack_cycle[port][k] < start)
-              bound += cut_ack_words[port][k];
-          break;
-        end
-      end
-    end
+    reported = cut_report_passed(number, port, offset, start, ready, 1'b0, since, bound);
     if (reported == 0) return;
     if (since > bound) begin
       cut_late++;
@@ -248,7 +264,7 @@
     for (int p = 0; p < Ports; p++) begin
       if (!bench_rst_n) cut_ready[p] <= 0;
       else if (tx_tready[p]) cut_ready[p] <= cut_ready[p] + 1;
-      if (!bench_rst_n || !cut_on) cut_wire[p].delete();
+      if (!bench_rst_n || !(cut_on || cut_count)) cut_wire[p].delete();
       else if (tx_tvalid[p] && tx_tready[p]) begin
         if (cut_wire[p].size() == 0) begin
           cut_wire_start[p] = cycle;

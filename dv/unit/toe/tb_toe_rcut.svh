@@ -6,7 +6,9 @@
   // once the read of its fast or partial-ACK retransmission has been
   // issued, so the steps land inside a resend whose reads are under way.
   // The host refills the send ring as soon as a completion reports the new
-  // snd_una.
+  // snd_una. A segment that starts at the MAC after a completion write is
+  // held to the count of doc/interface.rst, Byte rings, with the report
+  // capture and count of tx_cut.
   localparam int unsigned TxRcutTickCycles = 10;
   localparam int unsigned TxRcutRtoTicks = (Ports == 1) ? 2500 : 5000;
   localparam int unsigned TxRcutRingLog2 = 16;
@@ -16,27 +18,36 @@
   localparam int unsigned TxRcutArReady = 20;
   localparam longint      TxRcutAckLatency = 300;   // peer ACK to segmentation, ingress and pipeline
   localparam longint      TxRcutLanded = (Ports == 1) ? 600 : 2000;  // last resend beat to its frame
-  localparam longint      TxRcutWindow = (Ports == 1) ? 1200 : 5000;  // report to a segment start bound by it
   localparam longint      TxRcutCycles = 400_000;
   localparam int unsigned TxRcutGapLow = 20;
   localparam int unsigned TxRcutGapHigh = 150;
 
   bit              rcut_on = 1'b0;
   int unsigned     rcut_number;
-  longint          rcut_window;
-  bit              rcut_ar_resend[int unsigned][$];  // reads in flight by ID, set for a resend read
+  longint          rcut_ar_resend[int unsigned][$];  // reads in flight by ID, the end of a resend read or -1
   bit              rcut_burst_resend[host_addr_t];   // kind of the last ring burst at each address
   longint          rcut_burst_first[host_addr_t];    // and its first stream byte
   longint unsigned rcut_read_cycle[longint];         // last AR of each stream beat, by tx_key
   longint unsigned rcut_landed = 0;                  // last beat of a resend read returned
+  longint          rcut_landed_end = 0;              // highest stream byte of the resend reads returned
+  longint          rcut_resent_end = 0;              // highest end of a resend frame
   longint unsigned rcut_resend_start = 0;            // first beat of the last resend frame
   longint          rcut_sent_end = 0;
   bytes_t          rcut_wire[Ports];
   longint unsigned rcut_wire_start[Ports];
+  longint unsigned rcut_wire_ready[Ports];
   bit              rcut_wire_resend[Ports];          // the frame on the port resends bytes
-  longint          rcut_report_value[$];
-  longint unsigned rcut_report_cycle[$];
+  typedef struct {
+    int unsigned     port;
+    longint          offset;
+    longint          stop;
+    longint unsigned start;
+    longint unsigned ready;
+  } rcut_segment_t;
+  rcut_segment_t   rcut_pending[$];                 // segments to judge once their path is known
   int unsigned     rcut_late = 0;
+  int unsigned     rcut_behind = 0;                   // segments below a snd_una reported within the bound
+  longint          rcut_behind_worst = 0;
   int unsigned     rcut_resends = 0;
   int unsigned     rcut_trimmed = 0;
 
@@ -45,8 +56,14 @@
     if (!rcut_on) begin
       rcut_ar_resend.delete();
     end else begin
-      if (rvalid && rready && rlast && rcut_ar_resend.exists(32'(rid)) && rcut_ar_resend[32'(rid)].size() != 0)
-        if (rcut_ar_resend[32'(rid)].pop_front()) rcut_landed = cycle;
+      if (rvalid && rready && rlast && rcut_ar_resend.exists(32'(rid)) && rcut_ar_resend[32'(rid)].size() != 0) begin
+        longint stop;
+        stop = rcut_ar_resend[32'(rid)].pop_front();
+        if (stop >= 0) begin
+          rcut_landed = cycle;
+          if (stop > rcut_landed_end) rcut_landed_end = stop;
+        end
+      end
       if (arvalid && arready) begin
         host_addr_t address;
         longint     first;
@@ -66,21 +83,12 @@
           end
         end
         resend = first >= 0 && first < rcut_sent_end;
-        rcut_ar_resend[32'(arid)].push_back(resend);
+        rcut_ar_resend[32'(arid)].push_back(resend ? first + 32 * (longint'(arlen) + 1) : -1);
         if (first >= 0) begin
           rcut_burst_resend[address] = resend;
           rcut_burst_first[address] = first;
         end
       end
-    end
-  end
-
-  // REPORTS
-  always @(posedge clk) begin
-    if (rcut_on && tx_reported.exists(rcut_number) &&
-        (rcut_report_value.size() == 0 || tx_reported[rcut_number] != rcut_report_value[$])) begin
-      rcut_report_value.push_back(tx_reported[rcut_number]);
-      rcut_report_cycle.push_back(cycle);
     end
   end
 
@@ -99,9 +107,8 @@
   endfunction
 
   // SEGMENTS AGAINST THE REPORTS
-  // A segment that starts more than rcut_window cycles after a report
-  // carries no byte below that report's snd_una.
-  function automatic void rcut_segment_seen(bytes_t frame, longint unsigned start);
+  function automatic void rcut_segment_seen(int unsigned port, bytes_t frame, longint unsigned start,
+                                            longint unsigned ready);
     flt_ref_tx_pkg::tx_parsed_t parsed;
     longint offset;
     longint stop;
@@ -113,6 +120,7 @@
     if (offset < rcut_sent_end) begin
       rcut_resends++;
       rcut_resend_start = start;
+      if (stop > rcut_resent_end) rcut_resent_end = stop;
       if (offset % tx_conns[rcut_number].mss != 0) rcut_trimmed++;
       if (rcut_trace)
         $display("[%0d] trace: resend [%0d, %0d) from cycle %0d, acknowledged %0d, reported %0d", cycle, offset, stop,
@@ -137,17 +145,40 @@
       $display("[%0d] conn %0d: segment [%0d, %0d) has a TCP checksum that does not match its own bytes", cycle,
                rcut_number, offset, stop);
     end
-    for (int i = rcut_report_cycle.size() - 1; i >= 0; i--) begin
-      if (rcut_report_cycle[i] + rcut_window < start) begin
-        if (offset < rcut_report_value[i]) begin
-          rcut_late++;
-          tx_fail($sformatf("conn %0d: segment [%0d, %0d) starts at cycle %0d, %0d cycles after a completion reported snd_una %0d",
-                            rcut_number, offset, stop, start, start - rcut_report_cycle[i], rcut_report_value[i]));
-        end
-        break;
+    rcut_pending.push_back('{port, offset, stop, start, ready});
+    if (stop > rcut_sent_end) rcut_sent_end = stop;
+  endfunction
+
+  // The transmit checks find a segment's path in the cycle of its last beat
+  always @(negedge clk) begin
+    while (rcut_on && rcut_pending.size() != 0) begin
+      rcut_segment_t segment;
+      longint        reported;
+      longint        since;
+      longint        bound;
+      segment = rcut_pending.pop_front();
+      if (tx_path_start[segment.port] != segment.start) begin
+        tx_fail($sformatf("conn %0d: segment [%0d, %0d) from cycle %0d was not checked as a segment of the connection",
+                          rcut_number, segment.offset, segment.stop, segment.start));
+        continue;
+      end
+      reported = cut_report_passed(rcut_number, segment.port, segment.offset, segment.start, segment.ready,
+                                   tx_path_retx[segment.port], since, bound);
+      if (reported != 0 && since <= bound) begin
+        rcut_behind++;
+        if (since > rcut_behind_worst) rcut_behind_worst = since;
+      end
+      if (reported != 0 && since > bound) begin
+        rcut_late++;
+        tx_fail($sformatf("conn %0d: %s segment [%0d, %0d) starts at the MAC %0d ready cycles after a completion write reported snd_una %0d, bound %0d",
+                          rcut_number, tx_path_retx[segment.port] ? "retransmission-path" : "new-data", segment.offset,
+                          segment.stop, since, reported, bound));
       end
     end
-    if (stop > rcut_sent_end) rcut_sent_end = stop;
+  end
+
+  function automatic int unsigned rcut_tcp_offset();
+    return 14 + 4 * tx_conns[rcut_number].fields.vlans + (tx_conns[rcut_number].fields.ipv6 ? 40 : 20);
   endfunction
 
   always @(posedge clk) begin
@@ -157,18 +188,21 @@
         rcut_wire_resend[p] = 1'b0;
       end else if (tx_tvalid[p] && tx_tready[p]) begin
         int unsigned tcp;
-        if (rcut_wire[p].size() == 0) rcut_wire_start[p] = cycle;
+        if (rcut_wire[p].size() == 0) begin
+          rcut_wire_start[p] = cycle;
+          rcut_wire_ready[p] = cut_ready[p];
+        end
         for (int i = 0; i < PortBytes; i++) if (tx_tkeep[p][i]) rcut_wire[p].push_back(tx_tdata[p][8*i+:8]);
 
         // Resend frames are known from their sequence number, long before the last beat
-        tcp = 14 + 4 * tx_conns[rcut_number].fields.vlans + (tx_conns[rcut_number].fields.ipv6 ? 40 : 20);
+        tcp = rcut_tcp_offset();
         if (!rcut_wire_resend[p] && rcut_wire[p].size() >= tcp + 8 &&
             {rcut_wire[p][tcp], rcut_wire[p][tcp+1]} == tx_conns[rcut_number].fields.src_port &&
             tx_offset(rcut_number, {rcut_wire[p][tcp+4], rcut_wire[p][tcp+5], rcut_wire[p][tcp+6], rcut_wire[p][tcp+7]},
                       rcut_sent_end) < rcut_sent_end)
           rcut_wire_resend[p] = 1'b1;
         if (tx_tlast[p]) begin
-          rcut_segment_seen(rcut_wire[p], rcut_wire_start[p]);
+          rcut_segment_seen(p, rcut_wire[p], rcut_wire_start[p], rcut_wire_ready[p]);
           rcut_wire[p].delete();
           rcut_wire_resend[p] = 1'b0;
         end
@@ -180,13 +214,19 @@
   // A step that moves snd_una is released only when no resend can leave
   // before segmentation knows of it. The shared check compares every
   // resend with the model's snd_una when its last beat leaves, so a step
-  // released while a resend streams, while its beats have all landed or
-  // while its last reads are due within the ACK latency would fail a
+  // released while a resend streams or a frame not yet known has started,
+  // while resend beats have landed that have not all left, or while the
+  // last reads of a resend are due within the ACK latency would fail a
   // segment that the engine sent correctly.
   function automatic bit rcut_step_safe(longint from, longint to, output bit into_read);
     into_read = 1'b0;
-    for (int p = 0; p < Ports; p++) if (rcut_wire_resend[p]) return 1'b0;
-    if (rcut_landed > rcut_resend_start && cycle - rcut_landed < TxRcutLanded) return 1'b0;
+    for (int p = 0; p < Ports; p++)
+      if (rcut_wire_resend[p] || (rcut_wire[p].size() != 0 && rcut_wire[p].size() < rcut_tcp_offset() + 8)) return 1'b0;
+
+    // Resend reads that landed and have not all left are queued resends, which start too soon to see the step
+    if ((rcut_landed > rcut_resend_start || rcut_landed_end > rcut_resent_end + 32) &&
+        cycle - rcut_landed < TxRcutLanded)
+      return 1'b0;
     for (int i = 0; i < host.memory.ar_pending.size(); i++) begin
       host_addr_t address;
       longint     first;
@@ -364,7 +404,6 @@
     if (!$value$plusargs("rcut_latency_low=%d", latency_low)) latency_low = TxRcutMinLatency;
     if (!$value$plusargs("rcut_latency_high=%d", latency_high)) latency_high = TxRcutMaxLatency;
     if (!$value$plusargs("rcut_ar_ready=%d", ar_ready)) ar_ready = TxRcutArReady;
-    if (!$value$plusargs("rcut_window=%d", rcut_window)) rcut_window = TxRcutWindow;
     sack = $test$plusargs("rcut_sack");
     rcut_trace = $test$plusargs("rcut_trace");
     ring = longint'(1) << TxRcutRingLog2;
@@ -381,12 +420,28 @@
     rcut_read_cycle.delete();
     rcut_burst_resend.delete();
     rcut_burst_first.delete();
-    rcut_report_value.delete();
-    rcut_report_cycle.delete();
+    rcut_pending.delete();
+    cut_conn.delete();
+    cut_report_value.delete();
+    cut_report_cycle.delete();
+    cut_report_ready.delete();
+    for (int p = 0; p < Ports; p++) begin
+      cut_ack_cycle[p].delete();
+      cut_ack_words[p].delete();
+    end
+    cut_conn[number] = 1'b1;
+    cut_report_value[number] = {};
+    cut_report_cycle[number] = {};
+    cut_report_ready[number] = {};
+    cut_count = 1'b1;
     rcut_landed = 0;
+    rcut_landed_end = 0;
+    rcut_resent_end = 0;
     rcut_resend_start = 0;
     rcut_sent_end = 0;
     rcut_late = 0;
+    rcut_behind = 0;
+    rcut_behind_worst = 0;
     rcut_resends = 0;
     rcut_trimmed = 0;
     rcut_sack_acks = 0;
@@ -398,8 +453,8 @@
     tx_ring_check = 1'b1;
     tx_conns[number].hold = 1'b1;
     tx_post(number, (ring / mss) * mss);
-    $display("[%0d] tx_rcut: MSS %0d, %0d bytes through a ring of %0d, reads after %0d to %0d cycles, arready %0d %%, %s, report window %0d cycles",
-             cycle, mss, total, ring, latency_low, latency_high, ar_ready, sack ? "SACK" : "no SACK", rcut_window);
+    $display("[%0d] tx_rcut: MSS %0d, %0d bytes through a ring of %0d, reads after %0d to %0d cycles, arready %0d %%, %s, report bound %0d cycles",
+             cycle, mss, total, ring, latency_low, latency_high, ar_ready, sack ? "SACK" : "no SACK", TxCutReportBound);
 
     hole = -1;
     hole_cycle = 0;
@@ -512,13 +567,15 @@
     $display("[%0d] FIGURE tx_rcut %0d stepped ACKs, %0d into a resend being read; %0d resends, %0d trimmed, %0d retransmissions, %0d due by the model and not sent",
              cycle, steps, into_read, rcut_resends, rcut_trimmed, tx_conns[number].retransmits,
              tx_conns[number].retransmits_due);
-    $display("[%0d] FIGURE tx_rcut %0d timeouts, %0d stale ring reads, %0d segments below a snd_una reported %0d cycles before, %0d with other bytes, %0d with a TCP checksum that does not fit them",
-             cycle, tx_conns[number].timeouts, tx_stale_reads, rcut_late, rcut_window, rcut_refilled, rcut_bad_sums);
+    $display("[%0d] FIGURE tx_rcut %0d timeouts, %0d stale ring reads, %0d segments below a reported snd_una within the bound (%0d ready cycles at most), %0d over the bound of %0d, %0d with other bytes, %0d with a TCP checksum that does not fit them",
+             cycle, tx_conns[number].timeouts, tx_stale_reads, rcut_behind,
+             rcut_behind_worst, rcut_late, TxCutReportBound, rcut_refilled, rcut_bad_sums);
     if (recoveries == 0) tx_fail("tx_rcut: no fast recovery");
     if (into_read == 0) tx_fail("tx_rcut: no ACK landed in a resend being read");
 
     tx_wait_quiet(2000);
     rcut_on = 1'b0;
+    cut_count = 1'b0;
     tx_finish("tx_rcut", tx_conns[number].retransmits, 1'b0);
   endtask
 

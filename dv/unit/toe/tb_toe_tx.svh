@@ -110,6 +110,10 @@
   longint                         tx_race_cycles = 0;         // a resend may start this long after an ACK that covers it
   bit                             tx_timer_timeouts = 1'b0;   // timeouts come from the test's timer, not from resends
   int unsigned                    tx_raced = 0;
+  longint unsigned                tx_retx_path_cycle[Ports][$];  // retransmission-path segments started on each port
+  longint                         tx_retx_path_words[Ports][$];
+  longint unsigned                tx_path_start[Ports];       // last data segment checked on each port
+  bit                             tx_path_retx[Ports];        // and whether it took the retransmission path
 
   function automatic bit tx_active();
     return transmit_on;
@@ -684,6 +688,13 @@
       end
     end
 
+    tx_path_start[c.port] = start;
+    tx_path_retx[c.port] = retx_path;
+    if (retx_path) begin
+      tx_retx_path_cycle[c.port].push_back(start);
+      tx_retx_path_words[c.port].push_back((frame.size() + PortBytes - 1) / PortBytes);
+    end
+
     // IPv4 ID
     // Each path cuts a connection's segments in ID order, so the IDs rise as
     // the segments leave, with gaps where a segment was dropped before.
@@ -790,6 +801,11 @@
     tx_race_cycles = 0;
     tx_timer_timeouts = 1'b0;
     tx_raced = 0;
+    for (int p = 0; p < Ports; p++) begin
+      tx_retx_path_cycle[p].delete();
+      tx_retx_path_words[p].delete();
+      tx_path_start[p] = 0;
+    end
     tx_stale_reads = 0;
     tx_early_timeouts = 0;
     tx_rto_cycles_set = longint'(rto_ticks) * tick_cycles;

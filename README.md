@@ -283,10 +283,15 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   ACK while `arready` is low. A completion write that waits for those reads is not built.
 - `toe/b100_tx_rcut`, `toe/b4x25_tx_rcut`, `toe/b4x25_tx_rcut_sack`: the peer loses segments, sends
   duplicate ACKs (with SACK blocks in the `_sack` run) and then acknowledges in odd byte steps that land
-  inside a fast or partial-ACK retransmission whose reads are under way. The 100G run fails only on the
-  `flt_axi` AR skid reads above; `b100_tx_rcut_sack` passes. The four-port runs, not traced, also start
-  resends below the model's `snd_una`, send a segment whose TSval is lower than the one before, and count
-  more retransmissions than the model.
+  inside a fast or partial-ACK retransmission whose reads are under way. A segment that starts after a
+  completion write is held to the counted bound of doc/interface.rst, Byte rings, with the count of
+  `tx_cut`, and no run has a segment over it. The 100G run fails only on the `flt_axi` AR skid reads above;
+  `b100_tx_rcut_sack` passes. In the four-port runs the model takes recover from the last beats of the
+  segments sent, while the engine counts a segment from its first beat into the egress, so the two end
+  recovery at different ACKs; the model then takes a partial-ACK resend for a timeout and counts fewer
+  retransmissions than the engine. These runs also see the AR skid reads, a segment whose TSval is lower
+  than the one before and, in `b4x25_tx_rcut`, a new-data segment whose IP ID is below the one before it;
+  the last two are not traced.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 
@@ -324,10 +329,9 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   released lets the connection's next delayed ACK leave as soon as it is confirmed.
 - Retransmission: after a timeout the timer stays stopped until the segment that resends `snd_una` leaves
   or an ACK of new data comes (doc/conn_send.rst), so a go-back whose record never comes, with no ACK after
-  it, leaves the connection without a timer. The `tx_rcut` test bounds a late resend by raw
-  cycles (1,200 and 5,000) rather than by the counted bound of doc/interface.rst, Byte rings, and the
-  `tx_reuse` test allows a go-back 300 cycles after its ACK, which seed 1 of the four-port build exceeds by
-  11 cycles with a read already issued (CI runs its own seed, which passes).
+  it, leaves the connection without a timer. The `tx_reuse` test allows a go-back 300 cycles after its
+  ACK, which seed 1 of the four-port build exceeds by 11 cycles with a read already issued (CI runs its own
+  seed, which passes).
 - `rtl/tso/flt_tso.sv` holds about 870 lines of logic, above the size at which the house style splits a
   file. Placement's ACK gate keeps a fired bit per connection in 4,096 flops, the ACK generator a valid bit
   per connection of its table of values sent, and each segmentation path a known bit per connection of its

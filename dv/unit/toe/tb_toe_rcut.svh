@@ -107,6 +107,12 @@
   endfunction
 
   // SEGMENTS AGAINST THE REPORTS
+  // A retransmission below the model's snd_una is judged here by the
+  // counted bound, as the ACK that passed it may still be on its way in.
+  function automatic bit rcut_below_una(int unsigned number, longint offset, longint una);
+    return rcut_on && number == rcut_number && offset < una;
+  endfunction
+
   function automatic void rcut_segment_seen(int unsigned port, bytes_t frame, longint unsigned start,
                                             longint unsigned ready);
     flt_ref_tx_pkg::tx_parsed_t parsed;
@@ -567,10 +573,11 @@
     $display("[%0d] FIGURE tx_rcut %0d stepped ACKs, %0d into a resend being read; %0d resends, %0d trimmed, %0d retransmissions, %0d due by the model and not sent",
              cycle, steps, into_read, rcut_resends, rcut_trimmed, tx_conns[number].retransmits,
              tx_conns[number].retransmits_due);
-    $display("[%0d] FIGURE tx_rcut %0d timeouts, %0d stale ring reads, %0d segments below a reported snd_una within the bound (%0d ready cycles at most), %0d over the bound of %0d, %0d with other bytes, %0d with a TCP checksum that does not fit them",
-             cycle, tx_conns[number].timeouts, tx_stale_reads, rcut_behind,
+    $display("[%0d] FIGURE tx_rcut %0d timeouts, %0d stale ring reads, %0d completion writes, %0d segments below a reported snd_una within the bound (%0d ready cycles at most), %0d over the bound of %0d, %0d with other bytes, %0d with a TCP checksum that does not fit them",
+             cycle, tx_conns[number].timeouts, tx_stale_reads, cut_report_value[number].size(), rcut_behind,
              rcut_behind_worst, rcut_late, TxCutReportBound, rcut_refilled, rcut_bad_sums);
     if (recoveries == 0) tx_fail("tx_rcut: no fast recovery");
+    if (cut_report_value[number].size() == 0) tx_fail("tx_rcut: no completion write reported a new snd_una");
     if (into_read == 0) tx_fail("tx_rcut: no ACK landed in a resend being read");
 
     tx_wait_quiet(2000);

@@ -648,7 +648,7 @@
             if (tx_numbers[i] != number)
               tx_queued_at_retx += tx_conns[tx_numbers[i]].posted - tx_conns[tx_numbers[i]].sent_end;
         end
-        if (offset != una)
+        if (offset != una && !rcut_below_una(number, offset, una))
           tx_fail($sformatf("conn %0d: retransmission at %0d, snd_una is %0d", number, offset, una));
       end else if (tx_timer_timeouts) begin
         // A go-back segment. One that starts behind the ACK covering it is

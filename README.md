@@ -276,19 +276,15 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
 - `toe/b100_tx_rcut`, `toe/b4x25_tx_rcut`, `toe/b4x25_tx_rcut_sack`: the peer loses segments, sends
   duplicate ACKs (with SACK blocks in the `_sack` run) and then acknowledges in odd byte steps that land
-  inside a fast or partial-ACK retransmission whose reads are under way. `b100_tx_rcut_sack` passes.
-  `b100_tx_rcut` reads no send-ring beat below a reported `snd_una` after the completion that
-  reported it. Two of its fast retransmissions start at the MAC one cycle after the peer model queues the
-  ACK that passes their first byte, which the bench's fast-retransmission check allows no race for, and
-  it counts 13 retransmissions against the model's 14, which is not traced. The four-port
-  runs, not traced, also start resends below the model's `snd_una`, send a segment whose TSval is lower
-  than the one before, and count more retransmissions than the model.
-- `toe/b100_tx_timer_queued`, `toe/b4x25_tx_timer_queued`, `toe/b100_tx_timer_ring`,
-  `toe/b4x25_tx_timer_ring`: the bench's copy of the timer was changed to the rule of doc/interface.rst
-  (after a timeout the timer starts again when the go-back leaves) without reworking when the peer releases
-  its held ACKs, so no ACK is released and the runs end at their watchdog. `toe/b100_tx_timer_double`: the
-  fifth resend comes 4,680 cycles after the fourth with `RTO_MAX` at 4,000 cycles, over the bench's
-  allowance of 600; not traced.
+  inside a fast or partial-ACK retransmission whose reads are under way. A segment that starts after a
+  completion write is held to the counted bound of doc/interface.rst, Byte rings, with the count of
+  `tx_cut`, and no run has a segment over it. The 100G run fails only on the `flt_axi` AR skid reads above;
+  `b100_tx_rcut_sack` passes. In the four-port runs the model takes recover from the last beats of the
+  segments sent, while the engine counts a segment from its first beat into the egress, so the two end
+  recovery at different ACKs; the model then takes a partial-ACK resend for a timeout and counts fewer
+  retransmissions than the engine. These runs also see the AR skid reads, a segment whose TSval is lower
+  than the one before and, in `b4x25_tx_rcut`, a new-data segment whose IP ID is below the one before it;
+  the last two are not traced.
 - `toe/b4x25_rx_dack_many36`, `_many80`, `_many120`, `toe/b100_rx_dack_many36`, `_many120`: one lone
   100-byte segment on each of 36 to 120 connections with `DACK_TICKS` 1 of 100 cycles and host writes
   answered after 60 to 200 cycles. A connection whose timer fires before the write response that confirms
@@ -344,12 +340,9 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   released lets the connection's next delayed ACK leave as soon as it is confirmed.
 - Retransmission: after a timeout the timer stays stopped until the segment that resends `snd_una` leaves
   or an ACK of new data comes (doc/conn_send.rst), so a go-back whose record never comes, with no ACK after
-  it, leaves the connection without a timer. Recover at a timeout is `snd_max`, and grants made before the
-  timeout still leave after it, so duplicate ACKs of those bytes from a peer answering the go-back might
-  start a fast retransmission; no run makes that order yet. The `tx_rcut` test bounds a late resend by raw
-  cycles (1,200 and 5,000) rather than by the counted bound of doc/interface.rst, Byte rings, and the
-  `tx_reuse` test allows a go-back 300 cycles after its ACK, which seed 1 of the four-port build exceeds by
-  11 cycles with a read already issued (CI runs its own seed, which passes).
+  it, leaves the connection without a timer. The `tx_reuse` test allows a go-back 300 cycles after its
+  ACK, which seed 1 of the four-port build exceeds by 11 cycles with a read already issued (CI runs its own
+  seed, which passes).
 - `rtl/tso/flt_tso.sv` holds about 870 lines of logic, above the size at which the house style splits a
   file. Placement's ACK gate keeps a fired bit per connection in 4,096 flops, the ACK generator a valid bit
   per connection of its table of values sent, and each segmentation path a known bit per connection of its

@@ -14,7 +14,8 @@ rule for requests passed by data segments), ``flt_ackgen`` (template RAM, read
 arbitration, credits, the tracks of issued requests and the output),
 ``flt_ackgen_sent`` (the values last sent in a data segment of each
 connection), ``flt_ackgen_queue`` (the input register and the waiting
-requests) and ``flt_ackgen_frame`` (fields, checksums and frame assembly).
+requests), ``flt_ackgen_frame`` (fields, checksums and frame assembly) and
+``flt_ackgen_drain`` (the frames owed to the last template write).
 
 Ports
 -----
@@ -142,10 +143,29 @@ source keeps valid and data stable until the transfer.
      - in
      - [15:0] [2]
      - one's-complement sum of that ACK number's two halves and window
+   * - ``departed_ts_valid_i``, ``departed_ts_i``
+     - in
+     - [1:0], [31:0] [2]
+     - the departed segment carries a TSval, and its value
    * - ``superseded_o``
      - out
      - logic
      - one-cycle pulse per request or frame dropped behind a data segment
+   * - ``ts_sent_valid_o``, ``ts_sent_conn_o``, ``ts_sent_val_o``,
+       ``ts_sent_sum_o``
+     - out
+     - logic, ``conn_ref_t``, [31:0], [15:0]
+     - connection, TSval and folded TSval sum of a frame with timestamps whose
+       first beat was taken in the previous cycle, to segmentation
+   * - ``left_i``
+     - in
+     - [N-1:0]
+     - bit p pulses when MAC port p has taken the last word of an ACK frame
+   * - ``drained_o``
+     - out
+     - logic
+     - every frame issued up to the last template write has left its MAC
+       port (see `Drain`_)
 
 The parameters are ``CFG`` (the template RAM has ``CFG.conn_count`` words)
 and ``QUEUE_DEPTH``, the number of waiting requests (16, a power of two).
@@ -354,6 +374,15 @@ its connection, which stays as it is, and counts as merged (``coalesced_o``).
 When both paths report a segment of the connection in one cycle, the newer of
 the two is used.
 
+The TSval follows the same departures. A request with ``ts_valid`` whose
+TSval is below the segment's (signed difference modulo 2^32) takes the
+segment's TSval, whatever the ACK fields do, because the peer would drop a
+segment with a lower TSval than one it has seen (RFC 7323 section 5.3). The
+later of two segments is used. A frame already built takes the new TSval
+like new ACK fields. Its queued sum leaves out the TSval it was built with,
+its checksum becomes ~(sum + ACK part + TSval sum) a cycle later, and the
+TSval is written over beats 1 and 2 with the ACK fields.
+
 The same rule follows a request after its issue, up to the cycle in which
 its first beat goes into the output register. The head is compared in the
 cycle it is issued, then the request on its way to the frame builder, the
@@ -417,12 +446,16 @@ departure in the same cycle. A read in the cycle of that write already sees
 the bit cleared. The stored generation must also match the request's, so a
 segment of an earlier generation never changes a request.
 
-The values sit in an ``flt_ram_1r1w`` of ``CFG.conn_count`` words of 52 bits
-(generation, ACK number, window), and the known bits in flops. A request may
-be taken in the cycle of a departure, so the RAM reads and writes in one cycle
-and cannot use the single-port option. By the wrappers' mapping rule the full
-size takes 32 ``fakeregfile_128x64`` macros (64 of the 64 x 64 kind would be
-needed) and 4,096 flops, and the 1/16 size takes 2 macros and 256 flops.
+The table also keeps the TSval of the last segment, with a bit for whether it
+carried one, and a request with an earlier TSval takes it.
+
+The values sit in an ``flt_ram_1r1w`` of ``CFG.conn_count`` words of 85 bits
+(generation, ACK number, window, TSval and its bit), and the known bits in
+flops. A request may be taken in the cycle of a departure, so the RAM reads
+and writes in one cycle and cannot use the single-port option. By the
+wrappers' mapping rule the full size takes 64 ``fakeregfile_128x64`` macros
+(128 of the 64 x 64 kind would be needed) and 4,096 flops, and the 1/16 size
+takes 4 macros and 256 flops.
 
 Generation check
 ----------------
@@ -546,6 +579,30 @@ about 74 M/s or one ACK per 7.2 cycles.
 
 Requests are taken at one per cycle while the queue has room.
 
+Drain
+-----
+
+A retrieve or abort writes the template with the next generation, and
+requests issued after that are dropped as stale. A frame issued before the
+write was built from the old template and can still wait in the frame queue,
+the output register or the port FIFO of the egress. ``drained_o`` is low
+until every such frame has left its MAC port, and segmentation holds its
+context-write completion for it, so no pure ACK of the old generation
+leaves after the command completes.
+
+Frames keep their order from issue to the frame queue, through the queue,
+and per port from the output register to the MAC. ``flt_ackgen_drain``
+counts the frames between issue and the queue and, for each port, the
+frames whose first beat entered the output register and whose last word
+``left_i`` has not yet reported. A template write marks the frames of the
+pipeline, of the queue and of each port. A marked frame leaving the pipeline
+stays marked in the queue, and a marked frame leaving the queue marks the
+frames counted on its port, itself included. A builder drop is counted two
+cycles late, at the stage where frames reach the queue, so that every count
+keeps issue order. The wait ends when no marked frame is left, which takes
+at most the frames in flight at the write, so it never waits for later
+traffic.
+
 Reset
 -----
 
@@ -656,6 +713,18 @@ and its cycle with the read cycle plus two.
      - the immediate one leaves with the record's ACK number and window, the
        other two are dropped with one ``superseded_o`` pulse each, and the
        last three requests leave unchanged
+   * - TSval passed
+     - a held request with timestamps, then a departure record of its
+       connection with the same ACK fields and a later TSval, from 3 cycles
+       before to 14 cycles after the request is taken
+     - the request leaves with the later TSval and a correct checksum
+   * - drain
+     - output stalled, three requests, a template write of another
+       connection 2 to 20 cycles later, then the output released; the
+       bench's MAC ports take each frame 5 to 60 cycles after its last beat
+     - ``drained_o`` low after the write until the last frame has left, high
+       3 cycles after it; in every phase, never high while a frame that had
+       left the unit before the last write is still at a port
    * - full queue (run ``full_queue_1`` only)
      - output stalled, requests of other connections until 16 wait and the
        input register is full, one of them for a connection that then gets a
@@ -689,10 +758,13 @@ and its cycle with the read cycle plus two.
    * - seed3
      - 1/16 size
      - pass
+   * - ports_4
+     - four-port build, full size
+     - pass
 
 Each seed run decodes about 3,400 frames. Before the carry phase was added, a fold
 without its end-around carry passed every other phase, because the random
 sums carry out of 16 bits in well under one frame in a thousand.
 
-The four-port build changes nothing in this unit but the meaning of
-``port``, so it is not run separately.
+The four-port build changes the meaning of ``port`` and the number of ports
+the drain counts, and run ``ports_4`` covers it.

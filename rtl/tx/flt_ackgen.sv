@@ -37,11 +37,23 @@ module flt_ackgen #(
     input flt_pkg::seq_t [1:0] departed_ack_i,
     input logic [1:0][15:0] departed_window_i,
     input logic [1:0][15:0] departed_part_i,  // ACK number and window summed
+    input logic [1:0] departed_ts_valid_i,  // those segments carry a TSval
+    input logic [1:0][31:0] departed_ts_i,
 
     // ACK FRAMES
     output logic           out_valid_o,
     input  logic           out_ready_i,
     output flt_pkg::beat_t out_beat_o,
+
+    // TSVAL OF THE FRAMES WHOSE FIRST BEAT WAS TAKEN
+    output logic                      ts_sent_valid_o,
+    output flt_pkg::conn_ref_t        ts_sent_conn_o,
+    output logic               [31:0] ts_sent_val_o,
+    output logic               [15:0] ts_sent_sum_o,    // the two halves summed
+
+    // DRAIN
+    input  logic [CFG.num_ports-1:0] left_i,    // last beat of an ACK frame taken by the MAC
+    output logic                     drained_o, // frames issued up to the last template write have left
 
     // EVENTS
     output logic sent_o,       // frame started
@@ -104,6 +116,8 @@ module flt_ackgen #(
       .departed_conn_i  (departed_conn_i),
       .departed_ack_i   (departed_ack_i),
       .departed_window_i(departed_window_i),
+      .departed_ts_valid_i(departed_ts_valid_i),
+      .departed_ts_i    (departed_ts_i),
       .clear_valid_i    (ram_write),
       .clear_conn_i     (tpl_wr_conn_i),
       .coalesced_o      (coalesced_o)
@@ -200,23 +214,32 @@ module flt_ackgen #(
   // a port without credit. Its fields follow the departures up to the moment
   // its first beat goes to the output register. Before the frame is built the
   // request itself changes, and after that the frame is patched on its way
-  // out (RFC 1624).
+  // out (RFC 1624). A later TSval of such a segment is taken in the same way.
   typedef struct packed {
     flt_ackgen_pkg::ack_fields_t fields;
     logic                        drop;
-    logic                        raised;  // ACK fields changed after the frame was built
-    logic [15:0]                 part;    // ACK number and window summed, once raised
+    logic                        raised;    // fields changed after the frame was built
+    logic [15:0]                 part;      // ACK number and window summed
+    logic                        ts_on;     // from the template
+    logic [31:0]                 ts_built;  // TSval in the frame as built
   } track_t;
 
   function automatic track_t follow(track_t track);
-    flt_ackgen_pkg::passed_t result;
+    flt_ackgen_pkg::passed_t    result;
+    flt_ackgen_pkg::ts_passed_t ts_result;
     result = flt_ackgen_pkg::passed(track.fields, departed_valid_i, departed_conn_i, departed_ack_i,
                                     departed_window_i);
+    ts_result = flt_ackgen_pkg::ts_passed(track.fields, departed_ts_valid_i, departed_conn_i,
+                                          departed_ts_i);
     if (result.raise) begin
       track.fields.ack    = result.ack;
       track.fields.window = result.window;
       track.raised        = 1'b1;
       track.part          = departed_part_i[result.path];
+    end
+    if (ts_result.raise) begin
+      track.fields.ts_val = ts_result.ts_val;
+      track.raised        = 1'b1;
     end
     if (result.drop) track.drop = 1'b1;
     return track;
@@ -224,9 +247,11 @@ module flt_ackgen #(
 
   function automatic track_t track_of(ack_req_t request, logic drop);
     track_t track;
-    track        = '0;
-    track.fields = flt_ackgen_pkg::fields_of(request);
-    track.drop   = drop;
+    track          = '0;
+    track.fields   = flt_ackgen_pkg::fields_of(request);
+    track.drop     = drop;
+    track.part     = add_fold(add_fold(request.ack[31:16], request.ack[15:0]), request.window);
+    track.ts_built = request.ts_val;
     return track;
   endfunction
 
@@ -269,12 +294,14 @@ module flt_ackgen #(
       issue_req_q        <= head;
       issue_req_q.ack    <= head_track.fields.ack;
       issue_req_q.window <= head_track.fields.window;
+      issue_req_q.ts_val <= head_track.fields.ts_val;
       issue_drop_q       <= head_track.drop;
     end
     if (issue_valid_q) begin
       build_req_q        <= issue_req_q;
       build_req_q.ack    <= issue_track.fields.ack;
       build_req_q.window <= issue_track.fields.window;
+      build_req_q.ts_val <= issue_track.fields.ts_val;
       build_drop_q       <= issue_track.drop;
     end
     if (issue_valid_q || read_valid_q) template_q <= ram_data;
@@ -284,7 +311,8 @@ module flt_ackgen #(
   track_t build_track_q[3];
 
   always_ff @(posedge clk_i) begin
-    build_track_q[0] <= follow(track_of(build_req_q, build_drop_q));
+    build_track_q[0]       <= follow(track_of(build_req_q, build_drop_q));
+    build_track_q[0].ts_on <= template_q.ts_on;
     build_track_q[1] <= follow(build_track_q[0]);
     build_track_q[2] <= follow(build_track_q[1]);
   end
@@ -344,6 +372,7 @@ module flt_ackgen #(
   // Only whether the frame is passed is read
   // verilator lint_off UNUSEDSIGNAL
   flt_ackgen_pkg::passed_t       front_passed;
+  flt_ackgen_pkg::ts_passed_t    front_ts_passed;
   // verilator lint_on UNUSEDSIGNAL
   logic                          beat_push;
   logic                          front_drop;
@@ -351,8 +380,8 @@ module flt_ackgen #(
 
   // TRACKS OF THE QUEUED FRAMES
   // Each queued frame has its request's fields beside it. A raised frame
-  // gets its checksum from the sum without the ACK fields one cycle after
-  // the raise, and its first beat waits for it.
+  // gets its checksum from the sum without the ACK fields and TSval one cycle
+  // after the raise, and its first beat waits for it.
   localparam int unsigned TrackPtrBits = $clog2(FrameDepth);
 
   typedef logic [TrackPtrBits-1:0] track_ptr_t;
@@ -372,6 +401,21 @@ module flt_ackgen #(
   track_t                      front;
   // verilator lint_on UNUSEDSIGNAL
   logic                        started;
+
+  // The sum kept for a queued frame leaves out the TSval it was built with
+  logic [15:0] built_base_only;
+  logic [15:0] built_ts_out;
+  logic [15:0] queued_ts_sum [FrameDepth];
+
+  assign built_ts_out = ~add_fold(build_track_q[2].ts_built[31:16], build_track_q[2].ts_built[15:0]);
+  assign built_base_only = build_track_q[2].ts_on ? add_fold(built_base, built_ts_out) : built_base;
+
+  always_comb begin
+    for (int unsigned i = 0; i < FrameDepth; i++) begin
+      queued_ts_sum[i] = queued_q[i].ts_on ? add_fold(queued_q[i].fields.ts_val[31:16],
+                                                      queued_q[i].fields.ts_val[15:0]) : '0;
+    end
+  end
 
   assign built_track = follow(build_track_q[2]);
   assign front       = queued_q[queued_head_q];
@@ -398,13 +442,14 @@ module flt_ackgen #(
     for (int unsigned i = 0; i < FrameDepth; i++) begin
       if (built_valid && queued_tail_q == track_ptr_t'(i)) begin
         queued_q[i]       <= built_track;
-        queued_base_q[i]  <= built_base;
+        queued_base_q[i]  <= built_base_only;
         queued_tcp_q[i]   <= built_tcp;
         queued_fresh_q[i] <= !built_track.raised;
       end else begin
         queued_q[i]       <= queued_next[i];
-        queued_fresh_q[i] <= queued_next[i].part == queued_q[i].part;
-        queued_csum_q[i]  <= ~add_fold(queued_base_q[i], queued_q[i].part);
+        queued_fresh_q[i] <= queued_next[i].part == queued_q[i].part
+                             && queued_next[i].fields.ts_val == queued_q[i].fields.ts_val;
+        queued_csum_q[i]  <= ~add_fold(add_fold(queued_base_q[i], queued_q[i].part), queued_ts_sum[i]);
       end
     end
   end
@@ -416,11 +461,17 @@ module flt_ackgen #(
   // A raised frame gets its ACK number, window and checksum written over
   // beats 1 and 2, which hold them in every header layout.
   always_comb begin
-    logic [           79:0] field;  // bytes 8 to 17 of the TCP header, byte 8 in bits [7:0]
+    logic [          159:0] field;  // bytes 8 to 27 of the TCP header, byte 8 in bits [7:0]
+    logic [           19:0] field_lanes;
     logic [            6:0] shift;
     logic [ 2*BeatBits-1:0] patch;
     logic [2*BeatBytes-1:0] lanes;
     field = {
+      front.fields.ts_val[7:0],
+      front.fields.ts_val[15:8],
+      front.fields.ts_val[23:16],
+      front.fields.ts_val[31:24],
+      48'h0,
       queued_csum_q[queued_head_q][7:0],
       queued_csum_q[queued_head_q][15:8],
       front.fields.window[7:0],
@@ -433,7 +484,8 @@ module flt_ackgen #(
     };
     shift = 7'(queued_tcp_q[queued_head_q]) + 7'd8 - 7'(BeatBytes);
     patch = (2 * BeatBits)'(field) << (8 * shift);
-    lanes = (2 * BeatBytes)'(10'b11_1100_1111) << shift;
+    field_lanes = {front.ts_on ? 4'hf : 4'h0, 6'h0, 10'b11_1100_1111};
+    lanes = (2 * BeatBytes)'(field_lanes) << shift;
     if (beat_q == 2'd2) begin
       patch = patch >> BeatBits;
       lanes = lanes >> BeatBytes;
@@ -456,9 +508,12 @@ module flt_ackgen #(
   assign front_passed = flt_ackgen_pkg::passed(
       front.fields, departed_valid_i, departed_conn_i, departed_ack_i, departed_window_i
   );
+  assign front_ts_passed = flt_ackgen_pkg::ts_passed(
+      front.fields, departed_ts_valid_i, departed_conn_i, departed_ts_i
+  );
   assign beat_valid = frame_valid && !front_drop
                       && (started || queued_fresh_q[queued_head_q] && !front_passed.raise
-                          && !front_passed.drop);
+                          && !front_passed.drop && !front_ts_passed.raise);
   assign beat_push = beat_valid && beat_ready;
   assign frame_pop = beat_push && beat.last || front_drop;
   assign frame_done = frame_pop;
@@ -470,18 +525,66 @@ module flt_ackgen #(
   end
 
   // A whole frame waits in the queue before its first beat goes, so the
-  // skid stage never runs dry inside a frame.
+  // skid stage never runs dry inside a frame. The connection and TSval go
+  // beside the beats and are reported when the first beat is taken.
+  typedef struct packed {
+    beat_t       beat;
+    conn_ref_t   conn;
+    logic        ts_on;
+    logic [31:0] ts_val;
+  } out_t;
+
+  out_t skid_in;
+  out_t skid_out;
+
+  assign skid_in = '{beat: beat, conn: front.fields.conn, ts_on: front.ts_on, ts_val: front.fields.ts_val};
+  assign out_beat_o = skid_out.beat;
+
   flt_skid #(
-      .T(beat_t)
+      .T(out_t)
   ) u_out_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (beat_valid),
       .in_ready_o (beat_ready),
-      .in_data_i  (beat),
+      .in_data_i  (skid_in),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_data_o (out_beat_o)
+      .out_data_o (skid_out)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ts_sent_valid_o <= 1'b0;
+    else ts_sent_valid_o <= out_valid_o && out_ready_i && out_beat_o.first && skid_out.ts_on;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid_o && out_ready_i && out_beat_o.first) begin
+      ts_sent_conn_o <= skid_out.conn;
+      ts_sent_val_o  <= skid_out.ts_val;
+      ts_sent_sum_o  <= add_fold(skid_out.ts_val[31:16], skid_out.ts_val[15:0]);
+    end
+  end
+
+  // DRAIN
+  // A frame issued before a template write still carries the old template,
+  // so the command that wrote it waits until every such frame has left.
+  flt_ackgen_drain #(
+      .CFG(CFG)
+  ) u_drain (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .write_i  (ram_write),
+      .issue_i  (ack_grant),
+      .built_i  (built_valid),
+      .stale_i  (frame_stale),
+      .pop_i    (frame_pop),
+      .dropped_i(front_drop),
+      .queued_i (frame_count),
+      .start_i  (beat_push && beat.first),
+      .port_i   (beat.port),
+      .left_i   (left_i),
+      .drained_o(drained_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -11,6 +11,8 @@ package flt_ackgen_pkg;
     logic                     immediate;
     logic [1:0]               sack_count;
     seq_t [AckSackBlocks-1:0] sack_left;
+    logic                     ts_valid;
+    logic [31:0]              ts_val;
   } ack_fields_t;
 
   // Outcome for one request. A raised request takes the ACK number and
@@ -32,6 +34,8 @@ package flt_ackgen_pkg;
     fields.immediate  = request.immediate;
     fields.sack_count = request.sack_count;
     for (int unsigned b = 0; b < AckSackBlocks; b++) fields.sack_left[b] = request.sack[b].left;
+    fields.ts_valid   = request.ts_valid;
+    fields.ts_val     = request.ts_val;
     return fields;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -51,6 +55,8 @@ package flt_ackgen_pkg;
   // the new ACK number. Of two segments the newer is used, and path 1 only
   // when it is strictly newer. Every compare is made against the request and
   // both segments at once, so the rule costs one compare in depth.
+  // Each rule reads only its own fields of the request
+  // verilator lint_off UNUSEDSIGNAL
   function automatic passed_t passed(ack_fields_t request, logic [1:0] departed_valid,
                                      conn_ref_t [1:0] departed_conn, seq_t [1:0] departed_ack,
                                      logic [1:0][15:0] departed_window);
@@ -86,5 +92,33 @@ package flt_ackgen_pkg;
     result.raise = pick != '0 && !result.drop;
     return result;
   endfunction
+
+  // A data segment of the connection with a later TSval has had its first
+  // beat taken, so the request takes that TSval and never goes back on the
+  // wire (RFC 7323 section 5.3). Of two segments the later is used.
+  typedef struct packed {
+    logic        raise;
+    logic [31:0] ts_val;
+  } ts_passed_t;
+
+  function automatic logic ts_later(logic [31:0] value, logic [31:0] mark);
+    return $signed(value - mark) > 0;
+  endfunction
+
+  function automatic ts_passed_t ts_passed(ack_fields_t request, logic [1:0] ts_valid,
+                                           conn_ref_t [1:0] departed_conn,
+                                           logic [1:0][31:0] departed_ts);
+    ts_passed_t       result;
+    logic       [1:0] over;
+    for (int unsigned p = 0; p < 2; p++) begin
+      over[p] = ts_valid[p] && request.ts_valid && departed_conn[p] == request.conn
+                && ts_later(departed_ts[p], request.ts_val);
+    end
+    result.raise  = over != '0;
+    result.ts_val = over[1] && (!over[0] || ts_later(departed_ts[1], departed_ts[0])) ? departed_ts[1]
+                    : over[0] ? departed_ts[0] : request.ts_val;
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage

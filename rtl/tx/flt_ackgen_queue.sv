@@ -20,6 +20,8 @@ module flt_ackgen_queue #(
     input flt_pkg::conn_ref_t [1:0] departed_conn_i,
     input flt_pkg::seq_t [1:0] departed_ack_i,
     input logic [1:0][15:0] departed_window_i,
+    input logic [1:0] departed_ts_valid_i,
+    input logic [1:0][31:0] departed_ts_i,
 
     // TEMPLATE WRITES
     input logic              clear_valid_i,
@@ -46,6 +48,16 @@ module flt_ackgen_queue #(
     );
   endfunction
 
+  function automatic ack_req_t ts_follow(ack_req_t request);
+    // verilator lint_off UNUSEDSIGNAL
+    flt_ackgen_pkg::ts_passed_t result;
+    // verilator lint_on UNUSEDSIGNAL
+    result = flt_ackgen_pkg::ts_passed(flt_ackgen_pkg::fields_of(request), departed_ts_valid_i,
+                                       departed_conn_i, departed_ts_i);
+    request.ts_val = result.ts_val;
+    return request;
+  endfunction
+
   // VALUES ALREADY SENT
   // A request may have waited in front of this unit while a data segment of
   // its connection left, so the table of the newest values sent is read as
@@ -55,6 +67,8 @@ module flt_ackgen_queue #(
   conn_ref_t        newest_conn;
   seq_t             newest_ack;
   logic      [15:0] newest_window;
+  logic             newest_ts_valid;
+  logic      [31:0] newest_ts;
 
   assign in_take = in_valid_i && in_ready_o;
 
@@ -67,6 +81,8 @@ module flt_ackgen_queue #(
       .departed_conn_i  (departed_conn_i),
       .departed_ack_i   (departed_ack_i),
       .departed_window_i(departed_window_i),
+      .departed_ts_valid_i(departed_ts_valid_i),
+      .departed_ts_i    (departed_ts_i),
       .clear_valid_i    (clear_valid_i),
       .clear_conn_i     (clear_conn_i),
       .rd_valid_i       (in_take),
@@ -74,7 +90,9 @@ module flt_ackgen_queue #(
       .newest_valid_o   (newest_valid),
       .newest_conn_o    (newest_conn),
       .newest_ack_o     (newest_ack),
-      .newest_window_o  (newest_window)
+      .newest_window_o  (newest_window),
+      .newest_ts_valid_o(newest_ts_valid),
+      .newest_ts_o      (newest_ts)
   );
 
   // INPUT REGISTER
@@ -121,13 +139,18 @@ module flt_ackgen_queue #(
 
     // Follow the departures, or the table for the newest entry
     for (int unsigned i = 0; i < InDepth; i++) begin
+      updated[i] = waiting_q[i];
       if (fresh_q && InCountBits'(i) == waiting_count_q - 1'b1) begin
         result = flt_ackgen_pkg::passed(flt_ackgen_pkg::fields_of(waiting_q[i]), sent_valid,
                                         sent_conn, sent_ack, sent_window);
+        updated[i].ts_val = flt_ackgen_pkg::ts_passed(
+            flt_ackgen_pkg::fields_of(waiting_q[i]), sent_valid & {2{newest_ts_valid}}, sent_conn,
+            {2{newest_ts}}
+        ).ts_val;
       end else begin
         result = passed(waiting_q[i]);
+        updated[i] = ts_follow(waiting_q[i]);
       end
-      updated[i]        = waiting_q[i];
       updated[i].ack    = result.ack;
       updated[i].window = result.window;
       updated_drop[i]   = waiting_drop_q[i] || result.drop;
@@ -242,12 +265,15 @@ module flt_ackgen_queue #(
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (written[i]) begin
-        slot_q[i]        <= arrival;
+        slot_q[i]        <= ts_follow(arrival);
         slot_q[i].ack    <= arrival_passed.ack;
         slot_q[i].window <= arrival_passed.window;
-      end else if (used_q[i] && !(pop && head_q == PtrBits'(i)) && slot_passed[i].raise) begin
-        slot_q[i].ack    <= slot_passed[i].ack;
-        slot_q[i].window <= slot_passed[i].window;
+      end else if (used_q[i] && !(pop && head_q == PtrBits'(i))) begin
+        slot_q[i].ts_val <= ts_follow(slot_q[i]).ts_val;
+        if (slot_passed[i].raise) begin
+          slot_q[i].ack    <= slot_passed[i].ack;
+          slot_q[i].window <= slot_passed[i].window;
+        end
       end
     end
   end

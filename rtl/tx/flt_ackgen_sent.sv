@@ -11,6 +11,8 @@ module flt_ackgen_sent #(
     input flt_pkg::conn_ref_t [1:0] departed_conn_i,
     input flt_pkg::seq_t [1:0] departed_ack_i,
     input logic [1:0][15:0] departed_window_i,
+    input logic [1:0] departed_ts_valid_i,  // the segment carries a TSval
+    input logic [1:0][31:0] departed_ts_i,
 
     // TEMPLATE WRITES
     input logic              clear_valid_i,
@@ -22,7 +24,9 @@ module flt_ackgen_sent #(
     output logic                      newest_valid_o,  // the cycle after the read
     output flt_pkg::conn_ref_t        newest_conn_o,
     output flt_pkg::seq_t             newest_ack_o,
-    output logic               [15:0] newest_window_o
+    output logic               [15:0] newest_window_o,
+    output logic                      newest_ts_valid_o,
+    output logic               [31:0] newest_ts_o
 );
 
   import flt_pkg::*;
@@ -31,6 +35,8 @@ module flt_ackgen_sent #(
     gen_t        gen;
     seq_t        ack;
     logic [15:0] window;
+    logic        ts_valid;
+    logic [31:0] ts_val;
   } sent_t;
 
   typedef logic [AddrBits-1:0] addr_t;
@@ -51,6 +57,8 @@ module flt_ackgen_sent #(
   assign latest.gen = departed_conn_i[latest_path].gen;
   assign latest.ack = departed_ack_i[latest_path];
   assign latest.window = departed_window_i[latest_path];
+  assign latest.ts_valid = departed_ts_valid_i[latest_path];
+  assign latest.ts_val = departed_ts_i[latest_path];
 
   // VALUES
   sent_t ram_data;
@@ -121,6 +129,8 @@ module flt_ackgen_sent #(
   assign newest_conn_o = '{gen: newest.gen, id: conn_id_t'(read_addr_q)};
   assign newest_ack_o = newest.ack;
   assign newest_window_o = newest.window;
+  assign newest_ts_valid_o = newest.ts_valid;
+  assign newest_ts_o = newest.ts_val;
 
   // ASSERTIONS
   initial begin

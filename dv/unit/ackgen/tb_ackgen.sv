@@ -59,6 +59,10 @@ module tb_ackgen #(
   seq_t          [ 1:0] departed_ack;
   window_t       [ 1:0] departed_window;
   logic [1:0][15:0] departed_part;
+  logic [CFG.num_ports-1:0] left = '0;
+  logic [1:0] departed_ts_valid = '0;
+  logic [1:0][31:0] departed_ts;
+  logic drained;
 
   flt_ackgen #(
       .CFG(CFG)
@@ -88,9 +92,17 @@ module tb_ackgen #(
       .departed_ack_i     (departed_ack),
       .departed_window_i  (departed_window),
       .departed_part_i    (departed_part),
+      .departed_ts_valid_i(departed_ts_valid),
+      .departed_ts_i      (departed_ts),
       .out_valid_o        (out_valid),
       .out_ready_i        (out_ready),
       .out_beat_o         (out_beat),
+      .ts_sent_valid_o    (),
+      .ts_sent_conn_o     (),
+      .ts_sent_val_o      (),
+      .ts_sent_sum_o      (),
+      .left_i             (left),
+      .drained_o          (drained),
       .sent_o             (sent),
       .stale_o            (stale),
       .coalesced_o        (coalesced),
@@ -420,6 +432,63 @@ module tb_ackgen #(
           check_frame(collected, frame_port);
           collected.delete();
         end
+      end
+    end
+  end
+
+  // MAC PORTS
+  // Each frame's last beat leaves its port 5 to 60 cycles after the bench
+  // took it, in order per port. Frames that had come out when a template
+  // was written are owed, and drained must stay low while any of them has
+  // not left.
+  typedef struct {
+    longint due;
+    bit     owed;
+  } mac_frame_t;
+
+  mac_frame_t mac_queue[CFG.num_ports][$];
+  int owed_frames = 0;
+  int mac_frames = 0;  // frames taken and not yet left
+
+  function automatic int port_of(port_t port);
+    return CFG.num_ports == 1 ? 0 : int'(port);
+  endfunction
+
+  // A reset empties the MAC ports as it does the egress
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (mac_queue[q]) mac_queue[q].delete();
+      owed_frames = 0;
+      mac_frames  = 0;
+    end else begin
+      if (drained && owed_frames != 0)
+        fail($sformatf("drained with %0d frames of before the template write still queued", owed_frames));
+      if (wr_valid && wr_ready) begin
+        owed_frames = 0;
+        foreach (mac_queue[q]) begin
+          foreach (mac_queue[q][i]) mac_queue[q][i].owed = 1;
+          owed_frames += mac_queue[q].size();
+        end
+      end
+      if (out_valid && out_ready && out_beat.last) begin
+        automatic int q = port_of(frame_port);
+        automatic longint due = cycle + longint'($urandom_range(60, 5));
+        if (mac_queue[q].size() != 0 && mac_queue[q][$].due >= due) due = mac_queue[q][$].due + 1;
+        mac_queue[q].push_back('{due: due, owed: wr_valid && wr_ready});
+        mac_frames++;
+        if (wr_valid && wr_ready) owed_frames++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    left <= '0;
+    for (int q = 0; q < CFG.num_ports; q++) begin
+      if (rst_n && mac_queue[q].size() != 0 && mac_queue[q][0].due <= cycle) begin
+        left[q] <= 1'b1;
+        if (mac_queue[q][0].owed) owed_frames--;
+        void'(mac_queue[q].pop_front());
+        mac_frames--;
       end
     end
   end
@@ -1189,6 +1258,110 @@ module tb_ackgen #(
     check_accounts("reset");
   endtask
 
+  // A data segment with a later TSval leaves before a pure ACK of its
+  // connection, from before the request arrives to while its frame waits at
+  // the output. The ACK must leave with that TSval (RFC 7323 section 5.3).
+  task automatic depart_ts(int path, conn_ref_t conn, seq_t ack, logic [15:0] window,
+                           logic [31:0] ts);
+    @(posedge clk);
+    departed_valid[path]    <= 1'b1;
+    departed_conn[path]     <= conn;
+    departed_ack[path]      <= ack;
+    departed_window[path]   <= window;
+    departed_part[path]     <= fold(64'(ack[31:16]) + 64'(ack[15:0]) + 64'(window));
+    departed_ts_valid[path] <= 1'b1;
+    departed_ts[path]       <= ts;
+    departed_for[int'(conn.id)] = 1;
+    @(posedge clk);
+    departed_valid    <= '0;
+    departed_ts_valid <= '0;
+  endtask
+
+  task automatic test_ts_passed();
+    ack_req_t  request;
+    conn_ref_t conn;
+    conn_id_t  id;
+    int        frames_before;
+    int        dropped_before;
+    logic [31:0] later_ts;
+    $display("pure ACKs passed by a data segment with a later TSval");
+    drain();
+    clear_accounts();
+    id = active[5];
+    foreach (active[k]) if (k != 3 && model[int'(active[k])].ts_on) id = active[k];
+    if (!model[int'(id)].ts_on) begin
+      fail("no connection with timestamps");
+      return;
+    end
+    conn = '{gen: model[int'(id)].gen, id: id};
+    for (int delay = -3; delay <= 14; delay++) begin
+      forget_departures();
+      ready_pct = 0;
+      send(random_request(id == active[3] ? active[4] : active[3], 0));
+      wait_cycles(12);
+      request = random_request(id, 0);
+      request.immediate = 1'b1;
+      request.ts_valid = 1'b1;
+      request.sack_count = 2'd0;
+      later_ts = request.ts_val + 32'($urandom_range(1, 1000));
+      frames_before = frames;
+      dropped_before = supersedes;
+      if (delay < 0) begin
+        depart_ts(delay & 1, conn, request.ack, request.window, later_ts);
+        wait_cycles(-delay);
+        send(request);
+      end else begin
+        send(request);
+        wait_cycles(delay);
+        depart_ts(delay % 2, conn, request.ack, request.window, later_ts);
+      end
+      wait_cycles(1);
+      pending[int'(id)][$].ts_val = later_ts;
+      wait_cycles(9);
+      drain();
+      if (frames - frames_before != 2 || supersedes != dropped_before)
+        fail($sformatf(
+             "TSval passed %0d cycles after its request: %0d frames, %0d dropped",
+             delay,
+             frames - frames_before,
+             supersedes - dropped_before
+             ));
+    end
+    check_accounts("TSval passed");
+    forget_departures();
+  endtask
+
+  // ACK frames issued before a template write, still in the unit or queued at
+  // the MAC, keep drained low until they have left their ports.
+  task automatic test_drain();
+    longint written;
+    longint last_left;
+    $display("drain after a template write");
+    drain();
+    wait (mac_frames == 0);
+    @(posedge clk);
+    if (!drained) fail("not drained with no frame queued");
+    for (int round = 0; round < 4; round++) begin
+      ready_pct = 0;
+      for (int k = 0; k < 3; k++) send(random_request(active[4+k], 0));
+      wait_cycles(2 + 6 * round);
+      install(spare[round % Spare], model[int'(spare[round%Spare])]);
+      written = cycle;
+      wait_cycles(2);
+      if (drained) fail($sformatf("round %0d: drained right after the write", round));
+      wait_cycles(20 * round);
+      ready_pct = 100;
+      drain();
+      wait (mac_frames == 0);
+      last_left = cycle;
+      wait_cycles(3);
+      if (!drained) fail($sformatf("round %0d: not drained 3 cycles after the last frame left", round));
+      if (last_left - written < 20)
+        fail($sformatf("round %0d: frames left %0d cycles after the write", round, last_left - written));
+    end
+    check_accounts("drain");
+  endtask
+
   task automatic run_all();
     test_sweep();
     test_latency();
@@ -1199,6 +1372,8 @@ module tb_ackgen #(
     test_order();
     test_in_flight();
     test_sent_table();
+    test_ts_passed();
+    test_drain();
 
     offer_pct = 70;
     ready_pct = 60;

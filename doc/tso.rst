@@ -46,6 +46,9 @@ The file list is ``rtl/tso/flt_tso.f``:
    * - ``flt_tso_drain``
      - completes each context write once the frames decided and the reads
        taken before it are gone (see `Context writes`_)
+   * - ``flt_tso_stamp``
+     - the newest TSval sent on each connection, for both paths (see `TSval
+       order`_)
    * - ``flt_tso_pair``
      - the new-data and retransmission paths, with the shared template port,
        error port and context writes
@@ -161,6 +164,20 @@ source holds valid and data until then.
      - as the ``departed_`` outputs
      - the ``departed_`` outputs of the other path (see `Order between the
        paths`_)
+   * - ``ts_answer_i``
+     - in
+     - ``tso_ts_answer_t``
+     - newest TSval sent on the connection of a lookup, with placement's
+       answer (see `TSval order`_)
+   * - ``departed_ts_valid_o``, ``departed_ts_o``
+     - out
+     - logic, ``tso_ts_sent_t``
+     - connection, TSval and folded TSval sum of every frame with timestamps
+       whose first beat has been taken, the cycle after
+   * - ``passed_ts_valid_i``, ``passed_ts_i``
+     - in
+     - as the ``departed_ts_`` outputs
+     - the ``departed_ts_`` outputs of the other path, or of a pure ACK
    * - ``rd_req_valid_o``, ``rd_req_ready_i``, ``rd_req_o``
      - out, in, out
      - logic, logic, ``rd_req_t``
@@ -628,6 +645,39 @@ taken reports its values on the ``departed_`` outputs, one record per path
 pure ACK that is older takes the segment's values or is dropped (see the ACK
 generator note, section Order with data segments).
 
+TSval order
+~~~~~~~~~~~
+
+A grant carries one TSval for all its segments, and the two paths and the
+pure ACKs leave in an order of their own, so a segment can reach the wire
+after a frame of its connection with a later TSval. An RFC 7323 peer would
+then drop it (section 5.3). A segment therefore leaves with the newest TSval
+sent on its connection when that is later than its grant's, compared as a
+signed difference modulo 2^32.
+
+``flt_tso_stamp`` keeps the newest TSval of every connection, written on the
+first beat of every frame with timestamps, of both paths and of the ACK
+generator. The egress starts frames at least two cycles apart, so one write a
+cycle is enough. The table is read with each ACK lookup and answers with
+placement, three cycles later. Like the table of values sent in the ACK
+generator, it keeps the departure of the read cycle beside the RAM word and
+takes in the departures of the next two cycles, and a known bit per
+connection, cleared by a context write, and the stored generation decide
+whether the word is used. From the answer on, the segment compares its TSval
+with every departure of the other path or of a pure ACK until its first
+beat, in the decision stages and then in its record.
+
+The template sum includes the grant's TSval, so the decision takes it out
+(RFC 1624) and keeps the record's base without the ACK fields and TSval. A
+record then holds the folded sum of its ACK fields and of its TSval, and a
+raise of either gives the checksum ~(base + part + TSval sum) in the same
+cycle. The TSval is written over beats 1 and 2 as the frame leaves, with the
+ACK fields. A segment whose TSval is not raised keeps the checksum of the
+decision.
+
+The table is an ``flt_ram_1r1w`` of ``CFG.conn_count`` words of 36 bits
+(generation, TSval) with the known bits in flops.
+
 Emission
 --------
 
@@ -793,7 +843,10 @@ The two instances share the following:
   and ``ctx_done_o`` pulses when both have reported the write. Each reports
   its writes in write order, so the second report of a write gives the pulse.
   When both report in one cycle while one path is a write ahead, the pulse
-  names the older write.
+  names the older write. The pulse also waits for ``ack_drained_i``. A
+  command writes the template before the send context, and a pure ACK built
+  from the old template can still wait in the egress, so the completion
+  follows it too.
 * The values of each frame started on one path go to the other (see `Order
   between the paths`_), and ``port_left_i`` (``[N-1:0][3:0]``, from the
   egress) gives each path the bits of its class, ``EG_NEW`` or ``EG_RTX``.
@@ -846,6 +899,19 @@ pulses. ``flt_tso_pair`` has the ports of ``flt_tso`` without
      - ``tso_sent_t``
      - records of both paths, to ``flt_conn``, replacing the ports
        ``seg_sent_*`` of each instance
+   * - ``ack_drained_i``
+     - in
+     - logic
+     - every pure ACK issued up to the last template write has left its MAC
+       port, from ``flt_ackgen``
+   * - ``ack_ts_valid_i``, ``ack_ts_i``
+     - in
+     - logic, ``tso_ts_sent_t``
+     - TSval of a pure ACK whose first beat was taken, from ``flt_ackgen``
+   * - ``departed_ts_valid_o``, ``departed_ts_o``
+     - out
+     - [1:0], [1:0][31:0]
+     - TSval of the frames reported on ``departed_*``, to ``flt_ackgen``
 
 The parameter ``RETX_BUF_BEATS`` (default 512) sizes the retransmission
 buffer. The retransmission instance has a 512-beat buffer (16 KiB, one read

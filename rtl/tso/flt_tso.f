@@ -6,5 +6,6 @@ rtl/tso/flt_tso_front.sv
 rtl/tso/flt_tso_emit.sv
 rtl/tso/flt_tso_drain.sv
 rtl/tso/flt_tso.sv
+rtl/tso/flt_tso_stamp.sv
 rtl/tso/flt_tso_pair.sv
 rtl/tso/flt_tso_pass.sv

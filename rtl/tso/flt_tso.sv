@@ -49,6 +49,7 @@ module flt_tso #(
     input  ack_answer_t        ack_answer_i,
     output logic               ack_sent_valid_o,
     output ack_sent_t          ack_sent_o,
+    input  flt_tso_pkg::tso_ts_answer_t ts_answer_i,  // newest TSval sent, with the answer
 
     // ORDER WITH PURE ACKS
     input  logic                      order_query_valid_i,
@@ -69,6 +70,12 @@ module flt_tso #(
     input flt_pkg::seq_t             passed_ack_i,
     input logic               [15:0] passed_window_i,
     input logic               [15:0] passed_part_i,
+
+    // TSVAL OF FRAMES WHOSE FIRST BEAT WAS TAKEN
+    input  logic                      passed_ts_valid_i,    // other path and pure ACKs
+    input  flt_tso_pkg::tso_ts_sent_t passed_ts_i,
+    output logic                      departed_ts_valid_o,  // this path
+    output flt_tso_pkg::tso_ts_sent_t departed_ts_o,
 
     // HOST READS
     output logic    rd_req_valid_o,
@@ -760,6 +767,7 @@ module flt_tso #(
       .ack_answer_i       (ack_answer_i),
       .ack_sent_valid_o   (ack_sent_valid_o),
       .ack_sent_o         (ack_sent_o),
+      .ts_answer_i        (ts_answer_i),
       .order_query_valid_i(order_query_valid_i),
       .order_conn_i       (order_conn_i),
       .order_ack_i        (order_ack_i),
@@ -776,6 +784,10 @@ module flt_tso #(
       .passed_ack_i       (passed_ack_i),
       .passed_window_i    (passed_window_i),
       .passed_part_i      (passed_part_i),
+      .passed_ts_valid_i  (passed_ts_valid_i),
+      .passed_ts_i        (passed_ts_i),
+      .departed_ts_valid_o(departed_ts_valid_o),
+      .departed_ts_o      (departed_ts_o),
       .seg_valid_i        (seg_valid_q),
       .seg_i              (seg_q),
       .status_i           (emit_status),

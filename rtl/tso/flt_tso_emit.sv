@@ -30,6 +30,9 @@ module flt_tso_emit #(
     output logic               ack_sent_valid_o,
     output ack_sent_t          ack_sent_o,
 
+    // NEWEST TSVAL SENT ON THE CONNECTION, WITH THE ANSWER
+    input flt_tso_pkg::tso_ts_answer_t ts_answer_i,
+
     // ORDER WITH PURE ACKS
     input  logic                      order_query_valid_i,  // head of the ACK generator queue
     input  flt_pkg::conn_ref_t        order_conn_i,
@@ -49,6 +52,12 @@ module flt_tso_emit #(
     input flt_pkg::seq_t             passed_ack_i,
     input logic               [15:0] passed_window_i,
     input logic               [15:0] passed_part_i,
+
+    // TSVAL OF FRAMES OF THE OTHER PATH AND OF PURE ACKS WHOSE FIRST BEAT WAS TAKEN
+    input  logic                      passed_ts_valid_i,
+    input  flt_tso_pkg::tso_ts_sent_t passed_ts_i,
+    output logic                      departed_ts_valid_o,
+    output flt_tso_pkg::tso_ts_sent_t departed_ts_o,
 
     // HEADER TABLE READ
     output logic                                                   hdr_rd_en_o,    // segment sent
@@ -102,6 +111,18 @@ module flt_tso_emit #(
 
   function automatic logic [15:0] fold_invert(logic [AccBits-1:0] sum);
     return ~fold(sum);
+  endfunction
+
+  function automatic logic [15:0] checksum(logic [15:0] base, logic [15:0] part, logic [15:0] ts_sum);
+    return ~fold(AccBits'(base) + AccBits'(part) + AccBits'(ts_sum));
+  endfunction
+
+  function automatic logic later(logic [31:0] value, logic [31:0] mark);
+    return $signed(value - mark) > 0;
+  endfunction
+
+  function automatic logic ts_passes(conn_ref_t conn, logic ts_on, logic [31:0] ts_val);
+    return passed_ts_valid_i && ts_on && passed_ts_i.conn == conn && later(passed_ts_i.ts_val, ts_val);
   endfunction
 
   // Stores a network-order field at a byte offset of a wire-order header
@@ -337,6 +358,33 @@ module flt_tso_emit #(
     ack_terms_carry = ((a & b) | (a & terms[3]) | (b & terms[3])) << 1;
   end
 
+  // The TSval of the grant is raised to the newest one sent on the
+  // connection, by the table's answer or by a frame of the other path or a
+  // pure ACK whose first beat is taken in this cycle. Each later stage takes
+  // in the departures of its own cycle.
+  logic        p3_ts_on;
+  logic [31:0] p3_ts;
+  logic [31:0] p3_ts_out;  // the grant's TSval taken out of the sum (RFC 1624)
+
+  assign p3_ts_out = ~p3_hdr_q.ts_val;
+
+  assign p3_ts_on = p3_hdr_q.tcp_bytes == 6'd32;
+
+  always_comb begin
+    logic answer_over;
+    logic passed_over;
+    answer_over = p3_ts_on && ts_answer_i.known && later(ts_answer_i.ts_val, p3_hdr_q.ts_val);
+    passed_over = ts_passes(p3_seg_q.conn, p3_ts_on, p3_hdr_q.ts_val);
+    p3_ts = p3_hdr_q.ts_val;
+    if (answer_over && passed_over) begin
+      p3_ts = later(passed_ts_i.ts_val, ts_answer_i.ts_val) ? passed_ts_i.ts_val : ts_answer_i.ts_val;
+    end else if (answer_over) begin
+      p3_ts = ts_answer_i.ts_val;
+    end else if (passed_over) begin
+      p3_ts = passed_ts_i.ts_val;
+    end
+  end
+
   logic                   p3a_valid_q;
   tso_hdr_t               p3a_hdr_q;
   tso_seg_t               p3a_seg_q;
@@ -350,8 +398,10 @@ module flt_tso_emit #(
   logic     [       15:0] p3a_window_q;
   logic                   p3a_report_q;  // return the ACK sent to placement
   logic     [        3:0] p3a_tag_q;
-  logic     [       15:0] p3a_base_q;  // TCP sum without the ACK number and window
+  logic     [       15:0] p3a_base_q;  // TCP sum without the ACK number, window and TSval
   logic     [AccBits-1:0] p3a_part_q;
+  logic                   p3a_ts_on_q;
+  logic     [       31:0] p3a_ts_q;
 
   always_ff @(posedge clk_i) begin
     if (p3_valid_q) begin
@@ -367,7 +417,10 @@ module flt_tso_emit #(
       p3a_window_q  <= answer_window;
       p3a_report_q  <= answer_used;
       p3a_tag_q     <= ack_answer_i.tag;
-      p3a_base_q    <= fold(p3_tcp_acc_q);
+      p3a_base_q    <= fold(p3_tcp_acc_q + (p3_ts_on ? AccBits'(p3_ts_out[31:16])
+                                                       + AccBits'(p3_ts_out[15:0]) : '0));
+      p3a_ts_on_q   <= p3_ts_on;
+      p3a_ts_q      <= p3_ts;
       p3a_part_q    <= AccBits'(answer_ack[31:16]) + AccBits'(answer_ack[15:0])
                        + AccBits'(answer_window);
     end
@@ -392,9 +445,21 @@ module flt_tso_emit #(
   logic     [        3:0] p4_tag_q;
   logic     [       15:0] p4_base_q;
   logic     [       15:0] p4_part_q;
+  logic                   p4_ts_on_q;
+  logic     [       31:0] p4_ts_q;
+  logic     [       15:0] p4_ts_sum_q;
+  logic                   p4_raised_q;  // TSval above the grant's, so the checksum is made again
+  logic                   p3a_passed;
+
+  assign p3a_passed = ts_passes(p3a_seg_q.conn, p3a_ts_on_q, p3a_ts_q);
 
   always_ff @(posedge clk_i) begin
     if (p3a_valid_q) begin
+      p4_ts_on_q    <= p3a_ts_on_q;
+      p4_ts_q       <= p3a_passed ? passed_ts_i.ts_val : p3a_ts_q;
+      p4_ts_sum_q   <= !p3a_ts_on_q ? '0 : p3a_passed ? passed_ts_i.ts_sum
+                       : fold(AccBits'(p3a_ts_q[31:16]) + AccBits'(p3a_ts_q[15:0]));
+      p4_raised_q   <= p3a_passed || p3a_ts_q != p3a_hdr_q.ts_val;
       p4_hdr_q      <= p3a_hdr_q;
       p4_seg_q      <= p3a_seg_q;
       p4_slot_q     <= p3a_slot_q;
@@ -517,8 +582,11 @@ module flt_tso_emit #(
     seq_t        ack;     // ACK number and window for the wire
     logic [15:0] window;
     logic [3:0]  tag;
-    logic [15:0] base;    // TCP sum without the ACK number and window
+    logic [15:0] base;    // TCP sum without the ACK number, window and TSval
     logic [15:0] part;    // ACK number and window summed
+    logic        ts_on;
+    logic [31:0] ts_val;
+    logic [15:0] ts_sum;  // TSval summed
     logic [15:0] csum;
     logic [5:0]  tcp;     // TCP header offset
   } sent_ack_t;
@@ -560,16 +628,29 @@ module flt_tso_emit #(
   // way out with the checksum updated by RFC 1624. The report comes a cycle
   // after the other frame's first beat, while the egress is still taking that
   // frame, so it reaches the record before this frame's first beat.
+  // A frame of the other path or a pure ACK with a later TSval raises the
+  // record's TSval in the same way.
   logic [SentDepth-1:0] overtaken;
+  logic [SentDepth-1:0] ts_overtaken;
   logic [5:0] p4_tcp;
+  logic p4_passed;
+  logic [15:0] p4_csum;
 
   assign p4_tcp = 6'(p4_hdr_q.l3_offset) + (p4_hdr_q.ipv6 ? 6'd40 : 6'd20);
+  assign p4_passed = ts_passes(p4_seg_q.conn, p4_ts_on_q, p4_ts_q);
+
+  always_comb begin
+    if (p4_passed) p4_csum = checksum(p4_base_q, p4_part_q, passed_ts_i.ts_sum);
+    else if (p4_raised_q) p4_csum = checksum(p4_base_q, p4_part_q, p4_ts_sum_q);
+    else p4_csum = p4_tcp_csum_q;
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < SentDepth; i++) begin
       overtaken[i] = sent_used_q[i] && passed_valid_i && passed_conn_i == sent_q[i].conn
                      && ack_fields_ahead(passed_ack_i, passed_window_i, sent_q[i].ack,
                                          sent_q[i].window);
+      ts_overtaken[i] = sent_used_q[i] && ts_passes(sent_q[i].conn, sent_q[i].ts_on, sent_q[i].ts_val);
     end
   end
 
@@ -585,21 +666,36 @@ module flt_tso_emit #(
             tag: p4_tag_q,
             base: p4_base_q,
             part: p4_part_q,
-            csum: p4_tcp_csum_q,
+            ts_on: p4_ts_on_q,
+            ts_val: p4_passed ? passed_ts_i.ts_val : p4_ts_q,
+            ts_sum: p4_passed ? passed_ts_i.ts_sum : p4_ts_sum_q,
+            csum: p4_csum,
             tcp: p4_tcp
         };
-      end else if (overtaken[i]) begin
-        sent_q[i].ack    <= passed_ack_i;
-        sent_q[i].window <= passed_window_i;
-        sent_q[i].part   <= passed_part_i;
-        sent_q[i].csum   <= ~fold(AccBits'(sent_q[i].base) + AccBits'(passed_part_i));
+      end else begin
+        if (overtaken[i]) begin
+          sent_q[i].ack    <= passed_ack_i;
+          sent_q[i].window <= passed_window_i;
+          sent_q[i].part   <= passed_part_i;
+        end
+        if (ts_overtaken[i]) begin
+          sent_q[i].ts_val <= passed_ts_i.ts_val;
+          sent_q[i].ts_sum <= passed_ts_i.ts_sum;
+        end
+        if (overtaken[i] && ts_overtaken[i]) begin
+          sent_q[i].csum <= checksum(sent_q[i].base, passed_part_i, passed_ts_i.ts_sum);
+        end else if (overtaken[i]) begin
+          sent_q[i].csum <= checksum(sent_q[i].base, passed_part_i, sent_q[i].ts_sum);
+        end else if (ts_overtaken[i]) begin
+          sent_q[i].csum <= checksum(sent_q[i].base, sent_q[i].part, passed_ts_i.ts_sum);
+        end
       end
     end
   end
 
   // HEADER PATCH
-  // The ACK number, window and checksum of the record are written over beats
-  // 1 and 2 as they leave, which covers every header layout.
+  // The ACK number, window, checksum and TSval of the record are written over
+  // beats 1 and 2 as they leave, which covers every header layout.
   logic  [            1:0] out_index_q;  // beat of the frame at the output, 3 past the patch
   logic  [ 2*BeatBits-1:0] patch_data_q;
   logic  [2*BeatBytes-1:0] patch_lanes_q;
@@ -615,9 +711,15 @@ module flt_tso_emit #(
 
   always_ff @(posedge clk_i) begin
     if (first_taken) begin
-      logic [79:0] field;  // bytes 8 to 17 of the TCP header, byte 8 in bits [7:0]
-      logic [ 6:0] shift;
+      logic [159:0] field;  // bytes 8 to 27 of the TCP header, byte 8 in bits [7:0]
+      logic [  6:0] shift;
+      logic [ 19:0] lanes;
       field = {
+        sent_q[sent_head_q].ts_val[7:0],
+        sent_q[sent_head_q].ts_val[15:8],
+        sent_q[sent_head_q].ts_val[23:16],
+        sent_q[sent_head_q].ts_val[31:24],
+        48'h0,
         sent_q[sent_head_q].csum[7:0],
         sent_q[sent_head_q].csum[15:8],
         sent_q[sent_head_q].window[7:0],
@@ -628,9 +730,10 @@ module flt_tso_emit #(
         sent_q[sent_head_q].ack[23:16],
         sent_q[sent_head_q].ack[31:24]
       };
+      lanes = {sent_q[sent_head_q].ts_on ? 4'hf : 4'h0, 6'h0, 10'b11_1100_1111};
       shift = 7'(sent_q[sent_head_q].tcp) + 7'd8 - 7'(BeatBytes);
       patch_data_q  <= (2 * BeatBits)'(field) << (8 * shift);
-      patch_lanes_q <= (2 * BeatBytes)'(10'b11_1100_1111) << shift;
+      patch_lanes_q <= (2 * BeatBytes)'(lanes) << shift;
     end
   end
 
@@ -662,8 +765,23 @@ module flt_tso_emit #(
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) departed_valid_o <= 1'b0;
-    else departed_valid_o <= first_taken;
+    if (!rst_ni) begin
+      departed_valid_o    <= 1'b0;
+      departed_ts_valid_o <= 1'b0;
+    end else begin
+      departed_valid_o    <= first_taken;
+      departed_ts_valid_o <= first_taken && sent_q[sent_head_q].ts_on;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_taken) begin
+      departed_ts_o <= '{
+          conn: sent_q[sent_head_q].conn,
+          ts_val: sent_q[sent_head_q].ts_val,
+          ts_sum: sent_q[sent_head_q].ts_sum
+      };
+    end
   end
 
   always_ff @(posedge clk_i) begin

@@ -218,6 +218,7 @@ module flt_tso_hdr (
     port_t              port;
     seq_t               ack;
     logic [15:0]        window;
+    logic [31:0]        ts_val;
   } shape_t;
 
   shape_t    shape;
@@ -238,6 +239,7 @@ module flt_tso_hdr (
     shape.port      = in_tpl_i.port;
     shape.ack       = in_grant_i.ack;
     shape.window    = in_grant_i.window;
+    shape.ts_val    = in_grant_i.ts_val;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -311,6 +313,7 @@ module flt_tso_hdr (
       out_hdr_o.port      <= c_shape_q.port;
       out_hdr_o.ack       <= c_shape_q.ack;
       out_hdr_o.window    <= c_shape_q.window;
+      out_hdr_o.ts_val    <= c_shape_q.ts_val;
       out_hdr_o.tcp_sum   <= fold(c_tcp_q);
       out_hdr_o.ip_sum    <= fold(c_ip_q);
     end

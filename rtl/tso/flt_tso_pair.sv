@@ -25,6 +25,7 @@ module flt_tso_pair #(
     input  flt_tso_pkg::tso_ctx_t ctx_wr_data_i,
     output logic                  ctx_done_o,      // both paths have sent what they had decided
     output flt_pkg::conn_id_t     ctx_done_conn_o,
+    input  logic                  ack_drained_i,   // ACK frames built before the last template write have left
 
     // TRANSMIT RESUME FROM THE COMMAND PATH
     input logic              resume_valid_i,
@@ -63,6 +64,12 @@ module flt_tso_pair #(
     output flt_pkg::seq_t [1:0] departed_ack_o,
     output logic [1:0][15:0] departed_window_o,
     output logic [1:0][15:0] departed_part_o,  // ACK number and window summed
+    output logic [1:0] departed_ts_valid_o,  // the segment carries a TSval
+    output logic [1:0][31:0] departed_ts_o,
+
+    // TSVAL OF PURE ACKS WHOSE FIRST BEAT WAS TAKEN
+    input logic                      ack_ts_valid_i,
+    input flt_tso_pkg::tso_ts_sent_t ack_ts_i,
 
     // HOST READS, ONE CLIENT PORT OF FLT_AXI PER PATH
     output logic    rd_req_valid_o,
@@ -157,6 +164,11 @@ module flt_tso_pair #(
   logic       [Paths-1:0] start_valid;
   tso_sent_t              start          [Paths];
   logic                   start_hold;
+  logic       [Paths-1:0] ts_sent_valid;
+  tso_ts_sent_t           ts_sent        [Paths];
+  logic       [Paths-1:0] ts_passed_valid;
+  tso_ts_sent_t           ts_passed      [Paths];
+  tso_ts_answer_t         ts_answer;
 
   assign grant_valid[NewPath]  = grant_valid_i;
   assign grant_valid[RetxPath] = retx_grant_valid_i;
@@ -250,6 +262,11 @@ module flt_tso_pair #(
         .passed_ack_i       (departed_ack_o[Paths-1-p]),
         .passed_window_i    (departed_window_o[Paths-1-p]),
         .passed_part_i      (departed_part_o[Paths-1-p]),
+        .ts_answer_i        (ts_answer),
+        .passed_ts_valid_i  (ts_passed_valid[p]),
+        .passed_ts_i        (ts_passed[p]),
+        .departed_ts_valid_o(ts_sent_valid[p]),
+        .departed_ts_o      (ts_sent[p]),
         .tpl_rd_valid_o     (tpl_valid[p]),
         .tpl_rd_ready_i     (tpl_ready[p]),
         .tpl_rd_conn_o      (tpl_conn[p]),
@@ -276,6 +293,39 @@ module flt_tso_pair #(
         .refused_o          (refused[p])
     );
   end
+
+  // NEWEST TSVAL SENT
+  // A segment leaves with the newest TSval sent on its connection when that
+  // is above its grant's, so TSval never goes back on the wire (RFC 7323
+  // section 5.3). The egress starts frames at least two cycles apart, so at
+  // most one of the three sources reports in a cycle.
+  logic         ts_any_valid;
+  tso_ts_sent_t ts_any;
+
+  assign ts_any_valid = |ts_sent_valid || ack_ts_valid_i;
+  assign ts_any = ts_sent_valid[NewPath] ? ts_sent[NewPath]
+                  : ts_sent_valid[RetxPath] ? ts_sent[RetxPath] : ack_ts_i;
+
+  for (genvar p = 0; p < Paths; p++) begin : g_ts_passed
+    assign ts_passed_valid[p]  = ts_sent_valid[Paths-1-p] || ack_ts_valid_i;
+    assign ts_passed[p]        = ts_sent_valid[Paths-1-p] ? ts_sent[Paths-1-p] : ack_ts_i;
+    assign departed_ts_valid_o[p] = ts_sent_valid[p];
+    assign departed_ts_o[p]       = ts_sent[p].ts_val;
+  end
+
+  flt_tso_stamp #(
+      .CFG(CFG)
+  ) u_stamp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .sent_valid_i  (ts_any_valid),
+      .sent_i        (ts_any),
+      .clear_valid_i (ctx_wr_valid_i && ctx_wr_ready_o),
+      .clear_conn_i  (ctx_wr_conn_i),
+      .lookup_valid_i(ack_lookup_valid_o),
+      .lookup_i      (ack_lookup_o),
+      .answer_o      (ts_answer)
+  );
 
   // TEMPLATE READS
   // Retransmissions read first, and a read that waits keeps the port. The
@@ -421,9 +471,13 @@ module flt_tso_pair #(
   // Both paths report their writes in write order. The second report of each
   // write gives the done pulse. Reports that meet in one cycle can be of two
   // writes, when one path is ahead, and the pulse then names the older.
+  // The pulse also waits for the pure ACKs built with the template that the
+  // command wrote before the send context, since they can still wait in the
+  // egress.
   logic     [DoneCountBits-1:0] early_q   [Paths];  // reports not yet matched by the other path
   logic                         done;
   conn_id_t                     done_conn;
+  logic                         done_held_q;
 
   always_comb begin
     done      = 1'b0;
@@ -444,8 +498,10 @@ module flt_tso_pair #(
       early_q[NewPath]  <= '0;
       early_q[RetxPath] <= '0;
       ctx_done_o        <= 1'b0;
+      done_held_q       <= 1'b0;
     end else begin
-      ctx_done_o <= done;
+      ctx_done_o  <= (done || done_held_q) && ack_drained_i;
+      done_held_q <= (done || done_held_q) && !ack_drained_i;
       if (ctx_done[NewPath] && !ctx_done[RetxPath]) begin
         if (early_q[RetxPath] != '0) early_q[RetxPath] <= early_q[RetxPath] - 1'b1;
         else early_q[NewPath] <= early_q[NewPath] + 1'b1;
@@ -482,6 +538,9 @@ module flt_tso_pair #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (early_q[NewPath] == '0 || early_q[RetxPath] == '0)
     && early_q[NewPath] <= DoneCountBits'(4) && early_q[RetxPath] <= DoneCountBits'(4));
+
+  done_one_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done && done_held_q));
 
   done_same_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -78,6 +78,20 @@ package flt_tso_pkg;
     logic [3:0]  tag;
   } tso_ack_answer_t;
 
+  // TSval of a frame whose first beat the egress took, with its two halves
+  // summed for the checksum update of a frame it passes
+  typedef struct packed {
+    conn_ref_t   conn;
+    logic [31:0] ts_val;
+    logic [15:0] ts_sum;
+  } tso_ts_sent_t;
+
+  // Newest TSval sent on a connection, answered with the ACK number
+  typedef struct packed {
+    logic        known;
+    logic [31:0] ts_val;
+  } tso_ts_answer_t;
+
   // ACK number of a data segment that has left, with the tag of its answer
   typedef struct packed {
     conn_ref_t  conn;
@@ -139,6 +153,7 @@ package flt_tso_pkg;
     port_t                 port;
     seq_t                  ack;        // of the grant, for segments placement does not answer for
     logic [15:0]           window;
+    logic [31:0]           ts_val;     // of the grant, in the bytes and sums when tcp_bytes is 32
   } tso_hdr_t;
 
   // PASS-THROUGH TRANSMIT

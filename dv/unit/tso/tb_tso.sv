@@ -122,6 +122,9 @@ module tb_tso #(
   seq_t            [       1:0] departed_ack;
   window_t         [       1:0] departed_window;
   logic [CFG.num_ports-1:0][EgressClasses-1:0] port_left = '0;
+  logic                         ack_drained = 1'b1;
+  logic                         ack_ts_valid = 1'b0;
+  flt_tso_pkg::tso_ts_sent_t    ack_ts = '0;
 
   flt_tso_pair #(
       .CFG(CFG)
@@ -140,6 +143,9 @@ module tb_tso #(
       .ctx_wr_data_i      (ctx_data),
       .ctx_done_o         (ctx_done),
       .ctx_done_conn_o    (ctx_done_conn),
+      .ack_drained_i      (ack_drained),
+      .ack_ts_valid_i     (ack_ts_valid),
+      .ack_ts_i           (ack_ts),
       .resume_valid_i     (resume_valid),
       .resume_conn_i      (resume_conn),
       .resume_seq_i       (resume_seq),
@@ -1421,6 +1427,8 @@ module tb_tso #(
   int          overtake_passes = 0;  // retransmissions started while new data waited
   seq_t        overtake_ack      [int];
   logic [15:0] overtake_window   [int];
+  logic [31:0] overtake_ts       [int];
+  int          overtake_raised = 0;  // frames whose TSval is above their grant's
 
   always @(posedge clk) begin
     if (!rst_n || !overtake_on) begin
@@ -1480,6 +1488,21 @@ module tb_tso #(
            ));
     overtake_ack[c] = ack;
     overtake_window[c] = window;
+    // RFC 7323 section 5.3: the peer drops a segment whose TSval is below one it has seen
+    if (int'(q[l4+12] >> 4) == 8 && get32(q, l4 + 20) == 32'h0101080A) begin
+      logic [31:0] ts;
+      ts = get32(q, l4 + 24);
+      if (overtake_ts.exists(c) && $signed(ts - overtake_ts[c]) < 0)
+        fail($sformatf(
+             "connection %0d: %s frame with TSval 0x%h after TSval 0x%h",
+             c,
+             on_retx ? "retransmission" : "new-data",
+             ts,
+             overtake_ts[c]
+             ));
+      if (overtake_ts.exists(c) && ts == overtake_ts[c]) overtake_raised++;
+      overtake_ts[c] = ts;
+    end
     check_departure(c, on_retx, ack, window);
     // Grants of this phase expect no frames, so the record is checked
     // against the frame it describes
@@ -1618,6 +1641,8 @@ module tb_tso #(
     end
   endfunction
 
+  logic [31:0] ts_of[int];  // TSval of the connection's next grant
+
   function automatic void add_grant_to(ref tso_grant_t todo[$], input int c, int length,
                                        bit produce, gen_t gen_offset, int seq_offset, int window,
                                        int ip_id, int skip);
@@ -1631,7 +1656,13 @@ module tb_tso #(
     g.length = GrantLenBits'(length);
     g.ack = $urandom;
     g.window = window < 0 ? 16'($urandom) : 16'(window);
+    // A connection keeps one TSval, which no frame can raise, except in the
+    // overtake phase, where it grows by grant as the connection pipeline
+    // would make it. The draw stays so that other phases see the same stimulus.
     g.ts_val = $urandom;
+    if (!ts_of.exists(c)) ts_of[c] = 32'(c) * 32'h9e37_79b9;
+    if (overtake_on) ts_of[c] += 32'($urandom_range(0, 2));
+    g.ts_val = ts_of[c];
     g.ts_ecr = $urandom;
     g.ip_id = ip_id < 0 ? 16'($urandom) : 16'(ip_id);
     todo.push_back(g);
@@ -2451,7 +2482,7 @@ module tb_tso #(
     overtake_on   = 1;
     set_traffic(70, 100, 90, 90, 300, 233);
     for (int c = 60; c < 62; c++) begin
-      install(c, 1'($urandom), $urandom_range(2), 1'($urandom), 1200, 17, 0);
+      install(c, 1'($urandom), $urandom_range(2), 1'b1, 1200, 17, 0);
     end
     want = 0;
     for (int i = 0; i < 80; i++) begin
@@ -2471,6 +2502,7 @@ module tb_tso #(
     repeat (200) @(posedge clk);
     $display("  %0d of %0d frames, %0d retransmissions started while new data waited",
              overtake_frames, want, overtake_passes);
+    $display("  %0d frames with the TSval of the frame before", overtake_raised);
     if (overtake_frames != want) fail($sformatf("overtake: %0d frames, expected %0d", overtake_frames, want));
     if (overtake_passes == 0) fail("no retransmission passed waiting new data");
     overtake_on   = 0;

@@ -1027,6 +1027,11 @@ probes on the other, each path in the order its segments were cut. The IDs of on
 therefore increase in the order its segments leave, by one or more modulo 2^16, while fewer than 2^15 IDs
 are given out between two of them. Pure ACKs carry ID 0.
 
+On a connection with timestamps every segment and pure ACK carries a TSval of the timestamp clock plus the
+connection's offset, read when the connection pipeline handled the event that made it. When a frame of the
+same connection with a higher TSval has left before it, the frame carries that TSval instead, so TSval never
+goes back on the wire in the order the frames of a connection leave (RFC 7323 section 5.3).
+
 Connections with data share the transmitter by deficit round robin. A connection may take its deficit plus
 ``TX_QUANTUM`` bytes per round, up to 65,536 in one grant, so a backlogged connection gets one quantum per
 round. Segmentation holds at most sixteen grants of new data and the connection pipeline rounds grants

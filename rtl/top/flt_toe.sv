@@ -1331,6 +1331,17 @@ module flt_toe
   seq_t [1:0] departed_ack;
   logic [1:0][15:0] departed_window;
   logic [1:0][15:0] departed_part;
+  logic [1:0] departed_ts_valid;
+  logic [1:0][31:0] departed_ts;
+  logic [Ports-1:0][EgressClasses-1:0] port_left;
+  logic [Ports-1:0] ack_left;
+  logic ack_drained;
+  logic ack_ts_valid;
+  flt_tso_pkg::tso_ts_sent_t ack_ts;
+
+  for (genvar q = 0; q < Ports; q++) begin : g_ack_left
+    assign ack_left[q] = port_left[q][EG_ACK];
+  end
 
   flt_ackgen #(
       .CFG(CFG)
@@ -1360,9 +1371,17 @@ module flt_toe
       .departed_ack_i     (departed_ack),
       .departed_window_i  (departed_window),
       .departed_part_i    (departed_part),
+      .departed_ts_valid_i(departed_ts_valid),
+      .departed_ts_i      (departed_ts),
       .out_valid_o        (egress_valid[EG_ACK]),
       .out_ready_i        (egress_ready[EG_ACK]),
       .out_beat_o         (egress_beat[EG_ACK]),
+      .ts_sent_valid_o    (ack_ts_valid),
+      .ts_sent_conn_o     (ack_ts.conn),
+      .ts_sent_val_o      (ack_ts.ts_val),
+      .ts_sent_sum_o      (ack_ts.ts_sum),
+      .left_i             (ack_left),
+      .drained_o          (ack_drained),
       .sent_o             (ack_sent),
       .stale_o            (ack_stale),
       .coalesced_o        (),
@@ -1406,7 +1425,6 @@ module flt_toe
 
   // SCHEDULER
   logic [Ports-1:0] port_credit;
-  logic [Ports-1:0][EgressClasses-1:0] port_left;
   logic job_valid;
   logic job_ready;
   flt_tso_pkg::tso_grant_t job;
@@ -1475,6 +1493,9 @@ module flt_toe
       .ctx_wr_data_i      (send_ctx),
       .ctx_done_o         (send_ctx_done),
       .ctx_done_conn_o    (),
+      .ack_drained_i      (ack_drained),
+      .ack_ts_valid_i     (ack_ts_valid),
+      .ack_ts_i           (ack_ts),
       .resume_valid_i     (send_resume),
       .resume_conn_i      (send_ctx_conn),
       .resume_seq_i       (send_resume_seq),
@@ -1503,6 +1524,8 @@ module flt_toe
       .departed_ack_o     (departed_ack),
       .departed_window_o  (departed_window),
       .departed_part_o    (departed_part),
+      .departed_ts_valid_o(departed_ts_valid),
+      .departed_ts_o      (departed_ts),
       .rd_req_valid_o     (axi_rd_req_valid[RdSegment]),
       .rd_req_ready_i     (axi_rd_req_ready[RdSegment]),
       .rd_req_o           (axi_rd_req[RdSegment]),

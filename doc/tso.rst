@@ -1120,10 +1120,15 @@ one frame at a time and prefers retransmissions, with ready 70 percent.
 Every answer has ``match`` and ``known`` and a higher ACK number than the one
 before it. The frames are not compared with a model here. Each must sum
 correctly, carry its departure record, and not carry an ACK number and
-window older than the frame of its connection before it.
+window older than the frame of its connection before it. The connections
+have timestamps, each grant's TSval is 0 to 2 above the grant before it of
+the same connection, and no frame may carry a TSval below that of the frame
+of its connection before it. The previous RTL, without the TSval table and
+the raise, fails this check in both runs. In the other phases a connection
+keeps one TSval, so no raise can change the frames compared with the model.
 
 The test runs with ``make test-tso`` (``scripts/unit_test.sh dv/unit/tso``).
-All nine runs pass.
+All eleven runs pass.
 
 .. list-table::
    :header-rows: 1

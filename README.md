@@ -124,13 +124,16 @@ write responses, reported in receive completions and acknowledged on the wire.
   by the peer SACK scoreboard, two segmentation paths for new data and retransmissions (`flt_tso_pair`) whose
   ACK number and window come from placement when each segment is decided (a pure ACK waits behind an older
   decided data segment of its connection, and a waiting segment or pure ACK that a newer data segment of its
-  connection passes takes that segment's values, so ACK numbers never go back on the wire), timers and RTO
-  (`flt_rtx`), and
+  connection passes takes that segment's values, so ACK numbers never go back on the wire; every segment
+  and pure ACK also takes the newest TSval sent on its connection when that is later than its own, from a
+  per-connection table beside the ACK lookup and from the frames that pass it, so TSval never goes back
+  either), timers and RTO (`flt_rtx`), and
   transmit pass-through (`flt_tso_pass`, frames of up to 9,212 bytes). Segmentation keeps 16 grants in
   flight and reads in bursts of 16 beats cut only at 4 KiB pages. In the four-port build each egress port has
   its own new-data list, picked only while the port has credit, with grants of at most 9,216 bytes. Persist probes back off
-  exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments have
-  left their MAC ports and its send-ring reads have returned, and a cancelled grant issues no further reads.
+  exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments and
+  the pure ACKs built from its template have left their MAC ports and its send-ring reads have returned,
+  and a cancelled grant issues no further reads.
   Segmentation trims or skips granted bytes that a reported `snd_una` has passed, reads no send-ring beat
   below it, starts a segment that it enters at `snd_una` (summing the bytes below `snd_una` back out of the
   transmit buffer when they were read before the report), drops a segment acknowledged whole, and reports every segment it starts (`tso_sent_t`). RETRIEVE writes back the end of the last
@@ -229,7 +232,8 @@ the 4 x 25G build, with recovery slack 1,303 ps and removal 20 ps in both (`make
 register-file macros, setup slack -689 ps from the issuer's distance to its issue queue,
 `make synth-flt_place-100g`, RTL before the drain walker and ACK gate changes). From `make synth` runs alone,
 on the RTL that doc/synth.rst names for each unit, the 100G build has 2,830 macros and the 4 x 25G build
-3,002, and the ACK generator's table of values sent adds 32 more (doc/ackgen.rst). `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. The present
+3,002, the ACK generator's table of values sent adds 64 more by the wrappers' mapping rule and
+segmentation's TSval table 32 (doc/ackgen.rst, doc/tso.rst). `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. The present
 RTL of every unit but `flt_sched`, `flt_ooo` and `flt_lookup` has not been through `make synth`.
 
 ## Known issues

@@ -289,8 +289,7 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   duplicate ACKs (with SACK blocks in the `_sack` run) and then acknowledges in odd byte steps that land
   inside a fast or partial-ACK retransmission whose reads are under way. The 100G run fails only on the
   `flt_axi` AR skid reads above; `b100_tx_rcut_sack` passes. The four-port runs, not traced, also start
-  resends below the model's `snd_una`, send a segment whose TSval is lower than the one before, and count
-  more retransmissions than the model.
+  resends below the model's `snd_una` and count more retransmissions than the model.
 - `toe/b100_tx_timer_queued`, `toe/b4x25_tx_timer_queued`, `toe/b100_tx_timer_ring`,
   `toe/b4x25_tx_timer_ring`: the bench's copy of the timer was changed to the rule of doc/interface.rst
   (after a timeout the timer starts again when the go-back leaves) without reworking when the peer releases

@@ -124,13 +124,16 @@ write responses, reported in receive completions and acknowledged on the wire.
   by the peer SACK scoreboard, two segmentation paths for new data and retransmissions (`flt_tso_pair`) whose
   ACK number and window come from placement when each segment is decided (a pure ACK waits behind an older
   decided data segment of its connection, and a waiting segment or pure ACK that a newer data segment of its
-  connection passes takes that segment's values, so ACK numbers never go back on the wire), timers and RTO
-  (`flt_rtx`), and
+  connection passes takes that segment's values, so ACK numbers never go back on the wire; every segment
+  and pure ACK also takes the newest TSval sent on its connection when that is later than its own, from a
+  per-connection table beside the ACK lookup and from the frames that pass it, so TSval never goes back
+  either), timers and RTO (`flt_rtx`), and
   transmit pass-through (`flt_tso_pass`, frames of up to 9,212 bytes). Segmentation keeps 16 grants in
   flight and reads in bursts of 16 beats cut only at 4 KiB pages. In the four-port build each egress port has
   its own new-data list, picked only while the port has credit, with grants of at most 9,216 bytes. Persist probes back off
-  exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments have
-  left their MAC ports and its send-ring reads have returned, and a cancelled grant issues no further reads.
+  exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments and
+  the pure ACKs built from its template have left their MAC ports and its send-ring reads have returned,
+  and a cancelled grant issues no further reads.
   Segmentation trims or skips granted bytes that a reported `snd_una` has passed, reads no send-ring beat
   below it, starts a segment that it enters at `snd_una` (summing the bytes below `snd_una` back out of the
   transmit buffer when they were read before the report), drops a segment acknowledged whole, and reports every segment it starts (`tso_sent_t`). RETRIEVE writes back the end of the last
@@ -229,7 +232,8 @@ the 4 x 25G build, with recovery slack 1,303 ps and removal 20 ps in both (`make
 register-file macros, setup slack -689 ps from the issuer's distance to its issue queue,
 `make synth-flt_place-100g`, RTL before the drain walker and ACK gate changes). From `make synth` runs alone,
 on the RTL that doc/synth.rst names for each unit, the 100G build has 2,830 macros and the 4 x 25G build
-3,002, and the ACK generator's table of values sent adds 32 more (doc/ackgen.rst). `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. The present
+3,002, the ACK generator's table of values sent adds 64 more by the wrappers' mapping rule and
+segmentation's TSval table 32 (doc/ackgen.rst, doc/tso.rst). `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. The present
 RTL of every unit but `flt_sched`, `flt_ooo` and `flt_lookup` has not been through `make synth`.
 
 ## Known issues
@@ -292,17 +296,6 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   firing queue when another connection fires in the same cycle or the queue is full. The ACK then waits
   for the scan, 8,300 to 14,000 cycles, against the bound of doc/interface.rst, Where requests meet
   (2,630 cycles for 36 connections, 8,174 for 120).
-- `toe/b100_tsval_paths`, `toe/b4x25_tsval_paths`: two connections with timestamps and SACK, a timestamp
-  unit of 2,000 cycles and a peer that loses 3 % of the segments. A fast retransmission leaves ahead of new
-  data granted before it and carries a TSval one unit higher, so the new data leaves with a lower TSval
-  and the peer drops it under PAWS (RFC 7323 section 5.3). The bench checks on every run that no data
-  segment leaves below the TSval of an earlier segment of its connection.
-- `toe/b4x25_cmd_ack_retrieve`: one connection sends 8,920-byte segments and receives 536-byte ones on a
-  port that takes a beat in 60 % of cycles, and is retrieved and installed again five times. Pure ACKs of
-  the old generation reach the wire after the completion of a RETRIEVE (13 in the last round), against
-  doc/ctrl.rst, because the send-context write waits only for frames of the new-data and retransmission
-  classes. The cmd bench checks pure ACKs as well as data segments after every completion. The run
-  takes longer than the 120 s limit of listed runs, so in `make test-toe` it stops at that limit.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

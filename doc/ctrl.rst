@@ -114,7 +114,8 @@ install writes the template again.
 
 Every send context write waits for ``send_done_i`` before the next step.
 ``flt_tso_pair`` raises it once every frame that both paths had decided to
-send when the write was taken has left its MAC port. The write of a
+send when the write was taken has left its MAC port, and every pure ACK that
+the ACK generator had built by then has left as well. The write of a
 removed connection carries the next generation, so it cancels the grants
 that hold a slot in either path and makes the queued ones stale. Together
 with the wait this means that no byte of the old generation is sent after the
@@ -124,7 +125,7 @@ connection's context holds ring size 4 KiB and MSS 512, the smallest legal
 values, and a zero base.
 
 The wait has no timer, and it always ends while the MAC takes frames. A
-decided frame already holds all of its bytes in the transmit buffer, so it
+decided frame or a built pure ACK already holds all of its bytes, so it
 waits only for the egress, which serves the ACK and retransmission classes
 first and then needs nothing but ``m_tx_tready``. No unit on that path waits
 for the command queue, so there is no cycle of waits. A MAC that holds

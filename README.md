@@ -300,6 +300,10 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   their end outside the 120 s limit of listed runs.
 
 Weaknesses found by review or by reasoning, not yet covered by a failing test:
+- `dv/unit/tso`: with the bench's per-grant TSval draw taken out, which shifts the random stream of seed 2
+  (100G), the retrieve phase sees an unexpected frame on connection 95 at cycle 240,476 and then ACK-number
+  and departure-record errors on connection 96, with the present RTL and with the one before the TSval
+  order. Not traced, so the fault may be in the bench or the design. The committed bench keeps the draw.
 - `.ci/run` on a clean clone took 33 minutes on the 8-core machine, against the aim of half an hour. The
   top-level bench takes most of it, and the test stage's runs and builds took 86 CPU minutes. No run or
   check was shortened.

@@ -396,11 +396,10 @@ Delayed requests leave in one of three ways. Any later operation of the
 connection releases a pending ACK that was already due when the operation
 started. The delayed-ACK timer's firing, passed on by ``flt_conn``
 (``dack_fire_valid_i``), marks the connection in a bitmap of the gate until
-an ACK of it is released. A marked connection gets a sweep operation at the
-firing and again at every gate write that finds written at its threshold,
-through a four-place queue that goes ahead of the scan, so the ACK leaves at
-the later of the firing and its confirmation. A firing that finds the queue
-full is left to the scan. Without a firing, a connection with no further traffic is
+an ACK of it is released. A marked connection is called for a sweep
+operation at the firing and again at every gate write that finds written at
+its threshold, so the ACK leaves at the later of the firing and its
+confirmation. Without a firing, a connection with no further traffic is
 found by the sweep: a copy
 of every gate (pending, threshold, written) is scanned, one connection every
 ``ScanPace`` (4) cycles, and a due gate gets a sweep operation that releases it.
@@ -410,6 +409,18 @@ leaves at most 2 x ``ScanPace`` x ``CFG.conn_count`` cycles plus 66 cycles per
 due gate ahead of it after written reaches it (2,048 cycles at 256
 connections and 32,768 at 4,096 when little else is due), as long as the
 confirm stage is below saturation.
+
+Calls are a second bitmap beside the marks, so none is lost when a firing,
+a due write and a sweep meet in one cycle or when firings come faster than
+sweeps. The due write is registered before it looks up the mark, to keep the
+threshold compare and the lookup in separate cycles, and a release of the
+connection in the next cycle cancels it. A taken sweep or a release clears
+the call, and a call set in the same cycle wins. The picker walks the calls
+in connection order from a cursor, one 64-bit word at a time, and skips to
+the next word that holds a call, so every call waits at most one sweep for
+each other call. Calls go ahead of the scan and are picked only while the
+ACK queue has room. A sweep that finds the queue full after all writes its
+gate back due and marked, which calls it again.
 
 A full ACK queue (4 places) holds the gate as it is, and the scan stops until
 the queue has room, so a held ACK port costs no operations. Requests that
@@ -1010,6 +1021,12 @@ completed and acknowledged, and every buffer freed.
        completes
    * - gate
      - delayed requests within the sweep bound, immediate at once
+   * - gate_lost
+     - 24 connections fired before their write responses, which then come
+       back to back, and a confirmation against another connection's firing
+       at 16 offsets. Each fired ACK must leave within 120 cycles plus 66 for
+       every other due ACK after its completion (``gate_lost_full`` runs it
+       at 4,096 connections)
    * - wrap
      - 4 KiB ring wrap, 4 KiB splits, credit window with credits held back
    * - digest

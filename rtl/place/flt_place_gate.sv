@@ -42,7 +42,6 @@ module flt_place_gate
   localparam int unsigned OutDepth = 4;
   localparam int unsigned SweepWait = 64;  // cycles a due sweep visit yields to responses
   localparam int unsigned ScanPace = 4;  // cycles per connection scanned
-  localparam int unsigned FireDepth = 4;
   localparam logic [15:0] WindowMax = '1;
 
   typedef logic [AddrBits-1:0] addr_t;
@@ -79,60 +78,114 @@ module flt_place_gate
   assign body_o = last_body_wr_q && last_conn_q == op_conn_i ? last_body_q : body_rd_data;
 
   // FIRED CONNECTIONS
-  // A firing marks its connection until an ACK of it is released. A marked connection gets a sweep at
-  // the firing and again at every gate write that finds written at its threshold, so the delayed
-  // ACK leaves at the later of the firing and its confirmation. The mark is kept when the firing
-  // finds nothing pending, because the request may still be on its way to the gate.
-  logic     [Depth-1:0] fired;
-  logic                 fire_push;
-  conn_id_t             fire_push_conn;
-  logic                 fire_valid;
-  logic                 fire_take;
-  conn_id_t             fire_conn;
-  logic                 view_due;
+  // A firing marks its connection until an ACK of it is released. A marked connection is called
+  // for a sweep at the firing and again at every gate write that finds written at its threshold,
+  // so the delayed ACK leaves at the later of the firing and its confirmation. The mark is kept
+  // when the firing finds nothing pending, because the request may still be on its way to the gate.
+  // Calls are bits, so none is lost to a collision or a burst of firings.
+  logic  [Depth-1:0] fired;
+  logic  [Depth-1:0] called;  // sweep wanted
+  addr_t             fire_addr;
+  addr_t             push_addr;
+  logic              view_due;
+  logic              due_wr_q;
+  addr_t             due_addr_q;
+  logic              due_call;
 
-  assign view_due = view_i.pending && $signed(view_i.written - view_i.threshold) >= 0;
+  assign fire_addr = addr_t'(fire_conn_i);
+  assign push_addr = addr_t'(push_data_i.conn.id);
+  assign view_due  = view_i.pending && $signed(view_i.written - view_i.threshold) >= 0;
+
+  // The due write is registered to keep the compare off the mark lookup. A release of the
+  // connection in the next cycle has answered that write, so it cancels the call.
+  assign due_call  = due_wr_q && fired[due_addr_q] && !(push_i && push_addr == due_addr_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fired <= '0;
+      due_wr_q   <= 1'b0;
+      due_addr_q <= '0;
     end else begin
-      if (push_i) fired[addr_t'(push_data_i.conn.id)] <= 1'b0;
-      if (fire_valid_i) fired[addr_t'(fire_conn_i)] <= 1'b1;
+      due_wr_q   <= view_wr_i && view_due;
+      due_addr_q <= view_addr_i;
     end
   end
 
-  // A firing goes first, and a write that makes a marked connection due takes the place otherwise
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired  <= '0;
+      called <= '0;
+    end else begin
+      if (sweep_take_i) called[addr_t'(sweep_conn_o)] <= 1'b0;
+      if (push_i) begin
+        fired[push_addr]  <= 1'b0;
+        called[push_addr] <= 1'b0;
+      end
+      if (due_call) called[due_addr_q] <= 1'b1;
+      if (fire_valid_i) begin
+        fired[fire_addr]  <= 1'b1;
+        called[fire_addr] <= 1'b1;
+      end
+    end
+  end
+
+  // CALL PICKER
+  // Calls are taken in connection order from a cursor, one word of WordBits connections at a
+  // time, so every call is served within one round of the others. A word with no call ahead of
+  // the cursor moves it to the next word that holds one.
+  localparam int unsigned WordBits = Depth < 64 ? Depth : 64;
+  localparam int unsigned Words = Depth / WordBits;
+  localparam int unsigned WordAddrBits = Words > 1 ? $clog2(Words) : 1;
+  localparam int unsigned BitAddrBits = $clog2(WordBits);
+
+  logic     [WordAddrBits-1:0] call_word;
+  logic     [ BitAddrBits : 0] call_bit;  // WordBits once the word is done
+  logic     [    WordBits-1:0] word_calls;
+  logic     [    WordBits-1:0] ahead_calls;
+  logic     [       Words-1:0] busy_words;
+  logic     [       Words-1:0] later_words;
+  logic     [ BitAddrBits-1:0] ahead_first;
+  logic     [WordAddrBits-1:0] next_word;
+  logic                        call_take;
+  conn_id_t                    call_conn;
+
   always_comb begin
-    fire_push      = fire_valid_i;
-    fire_push_conn = fire_conn_i;
-    if (!fire_valid_i && view_wr_i && fired[view_addr_i] && view_due) begin
-      fire_push      = 1'b1;
-      fire_push_conn = conn_id_t'(view_addr_i);
+    for (int word = 0; word < Words; word++) begin
+      busy_words[word]  = |called[word*WordBits+:WordBits];
+      later_words[word] = busy_words[word] && word > int'(call_word);
+    end
+    if (|later_words) next_word = WordAddrBits'(first_set(WordBits'(later_words)));
+    else next_word = WordAddrBits'(first_set(WordBits'(busy_words)));
+  end
+
+  assign word_calls  = called[int'(call_word)*WordBits+:WordBits];
+  assign ahead_calls = word_calls & ({WordBits{1'b1}} << call_bit);
+  assign ahead_first = BitAddrBits'(first_set(ahead_calls));
+  assign call_conn   = conn_id_t'(int'(call_word) * WordBits + int'(ahead_first));
+  assign call_take   = !sweep_due_o && |ahead_calls && room_o && !init_busy_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      call_word <= '0;
+      call_bit  <= '0;
+    end else if (call_take) begin
+      call_bit <= (BitAddrBits + 1)'(ahead_first) + 1'b1;
+    end else if (!(|ahead_calls) && |busy_words) begin
+      call_word <= next_word;
+      call_bit  <= '0;
     end
   end
 
-  // A push into a full queue is lost, and the scan releases that ACK instead
-  flt_fifo #(
-      .T    (conn_id_t),
-      .DEPTH(FireDepth)
-  ) u_fire_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (fire_push),
-      .in_ready_o (),
-      .in_data_i  (fire_push_conn),
-      .out_valid_o(fire_valid),
-      .out_ready_i(fire_take),
-      .out_data_o (fire_conn),
-      .count_o    ()
-  );
+  // Index of the lowest set bit
+  function automatic int unsigned first_set(logic [WordBits-1:0] bits);
+    first_set = 0;
+    for (int index = WordBits - 1; index >= 0; index--) if (bits[index]) first_set = index;
+  endfunction
 
   // SWEEP
   // A copy of every gate is scanned, one connection every ScanPace cycles. A pending ACK that
   // written has reached gets a sweep operation, which releases it even when its requests were
   // delayed. The scan holds while the release queue is full, because a visit then releases nothing.
-  // A fired connection takes the sweep ahead of the scan, which then visits its find again.
+  // A call takes the sweep ahead of the scan, which then visits its find again.
   gate_view_t                           view;
   addr_t                                scan_addr;
   addr_t                                scan_addr_q;
@@ -159,7 +212,6 @@ module flt_place_gate
   assign scan_due = view.pending && $signed(view.written - view.threshold) >= 0;
   assign scan_step = scan_phase == '0 && 32'(ack_count) < OutDepth;
   assign sweep_starved_o = 32'(sweep_wait) == SweepWait;
-  assign fire_take = !sweep_due_o && fire_valid && !init_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,9 +231,9 @@ module flt_place_gate
       if (sweep_take_i) begin
         sweep_due_o <= 1'b0;
         sweep_wait  <= '0;
-      end else if (fire_take) begin
+      end else if (call_take) begin
         sweep_due_o  <= 1'b1;
-        sweep_conn_o <= fire_conn;
+        sweep_conn_o <= call_conn;
         if (scan_valid_q && scan_due) scan_addr <= scan_addr_q;
       end else if (!sweep_due_o && scan_valid_q && scan_due) begin
         sweep_due_o  <= 1'b1;
@@ -263,6 +315,30 @@ module flt_place_gate
 
   a_sweep_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_take_i |-> sweep_due_o);
+
+  // A firing, and a marked connection made due, are called until their sweep
+  a_fire_called :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire_valid_i |=> called[$past(
+      fire_addr
+  )]);
+
+  a_due_called :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) due_call |=> called[$past(due_addr_q)]);
+
+  a_call_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) call_take |-> called[addr_t'(call_conn)]);
+
+  a_call_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      called[addr_t'(call_conn)] && !(sweep_take_i && sweep_conn_o == call_conn)
+      && !(push_i && push_addr == addr_t'(call_conn))
+      |=> called[$past(
+      addr_t'(call_conn)
+  )]);
+
+  if (Words > WordBits) begin : g_words_check
+    $error("flt_place_gate: more call words than one priority encoder covers");
+  end
 `endif
 
 endmodule

@@ -723,6 +723,81 @@ task automatic test_gate();
   finish_case("gate");
 endtask
 
+// Fired delayed ACKs whose confirmation meets other firings. The interface bounds each ACK by 120
+// cycles plus 66 for every other due ACK after the later of its firing and its completion write.
+task automatic test_gate_lost();
+  localparam int unsigned Burst = 24;  // fired connections confirmed back to back
+  localparam int unsigned Offsets = 16;  // firing offsets tried against one confirmation
+  int victims[$];
+
+  // Firings of every connection find their segments unconfirmed, then all confirmations come at
+  // once and make the marked connections due faster than sweeps can follow
+  hold_b = 1'b1;
+  for (int i = 0; i < Burst; i++) begin
+    install(40 + i, 16, $urandom());
+    send(40 + i, model[40+i].next_send, 100, 1'b0, 1'b1, 1'b0);
+    model[40+i].next_send += 100;
+    victims.push_back(40 + i);
+  end
+  wait_idle(100);
+  foreach (victims[i]) begin
+    fire_dack(victims[i]);
+    @(negedge clk);
+  end
+  repeat (100) @(posedge clk);
+  check_fired_acks(victims, 120 + 66 * (Burst - 1), "burst");
+
+  // A confirmation in the cycle of another connection's firing, tried at every offset
+  for (int offset = 0; offset < Offsets; offset++) begin
+    int c;
+    c = 80 + 2 * offset;
+    install(c, 16, $urandom());
+    install(c + 1, 16, $urandom());
+    hold_b = 1'b1;
+    send(c, model[c].next_send, 100, 1'b0, 1'b1, 1'b0);
+    model[c].next_send += 100;
+    wait_idle(100);
+    fire_dack(c);
+    repeat (50) @(posedge clk);
+    victims = '{c};
+    fork
+      begin
+        repeat (offset) @(posedge clk);
+        fire_dack(c + 1);
+      end
+      check_fired_acks(victims, 120, $sformatf("offset %0d", offset));
+    join
+  end
+  finish_case("lost firings");
+endtask
+
+// Releases held write responses and checks that each connection's ACK follows its completion
+task automatic check_fired_acks(int conns[$], int unsigned bound, string label);
+  int open;
+  open = conns.size();
+  @(posedge clk);
+  hold_b = 1'b0;
+  foreach (conns[i]) begin
+    automatic int c = conns[i];
+    fork
+      begin
+        int unsigned start;
+        start = cycle;
+        while (model[c].confirmed != model[c].next_send && cycle - start < 20000) @(posedge clk);
+        if (model[c].confirmed != model[c].next_send)
+          fail($sformatf("%s: segment of %0d never completed", label, c));
+        start = cycle;
+        while (model[c].request_open && cycle - start < bound) @(posedge clk);
+        if (model[c].request_open)
+          fail($sformatf("%s: fired delayed ACK of %0d not released within %0d cycles", label, c,
+                         bound));
+        open--;
+      end
+    join_none
+  end
+  while (open != 0) @(posedge clk);
+endtask
+
 // Firing of the connection's delayed-ACK timer, as the connection pipeline passes it on
 task automatic fire_dack(int c);
   @(negedge clk);
@@ -1599,6 +1674,7 @@ task automatic run_test(string name);
     "p9": test_p9();
     "remove_busy": test_remove_busy();
     "gate": test_gate();
+    "gate_lost": test_gate_lost();
     "wrap": test_wrap();
     "digest": test_digest();
     "random": test_random(40000);

@@ -325,9 +325,8 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   a cycle later. The scheduler takes no pick in a cycle that takes a wake or an answer (its tables are
   single-port), so a request leaves every 4 cycles while inputs arrive every other cycle. ACKs of new data
   and ACKs with SACK blocks still make one `flt_rtx` request each, which can hold the pipeline for a
-  connection sending segments below about 300 bytes at 100 Gb/s. A delayed-ACK firing that finds
-  placement's four-place firing queue full leaves its ACK to the sweep, and one that finds its ACK already
-  released lets the connection's next delayed ACK leave as soon as it is confirmed.
+  connection sending segments below about 300 bytes at 100 Gb/s. A delayed-ACK firing that finds its ACK
+  already released lets the connection's next delayed ACK leave as soon as it is confirmed.
 - Retransmission: after a timeout the timer stays stopped until the segment that resends `snd_una` leaves
   or an ACK of new data comes (doc/conn_send.rst), so a go-back whose record never comes, with no ACK after
   it, leaves the connection without a timer. Recover at a timeout is `snd_max`, and grants made before the
@@ -337,9 +336,10 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   `tx_reuse` test allows a go-back 300 cycles after its ACK, which seed 1 of the four-port build exceeds by
   11 cycles with a read already issued (CI runs its own seed, which passes).
 - `rtl/tso/flt_tso.sv` holds about 870 lines of logic, above the size at which the house style splits a
-  file. Placement's ACK gate keeps a fired bit per connection in 4,096 flops, the ACK generator a valid bit
-  per connection of its table of values sent, and each segmentation path a known bit per connection of its
-  snd_una table, 4,096 flops each, beside the paused and armed bits that segmentation already kept.
+  file. Placement's ACK gate keeps a fired and a called bit per connection in 8,192 flops. The ACK generator
+  keeps a valid bit per connection of its table of values sent, and each segmentation path a known bit per
+  connection of its snd_una table, 4,096 flops each, beside the paused and armed bits that segmentation
+  already kept.
 - Per-connection counters rely on pipeline events and segment starts each coming at least two cycles apart
   (an assertion fires first). The top-level runs check counter 1 as the new in-order bytes only, as
   doc/ctrl.rst defines it.

@@ -289,13 +289,6 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   retransmissions than the engine. These runs also see the AR skid reads, a segment whose TSval is lower
   than the one before and, in `b4x25_tx_rcut`, a new-data segment whose IP ID is below the one before it;
   the last two are not traced.
-- `toe/b4x25_rx_dack_many36`, `_many80`, `_many120`, `toe/b100_rx_dack_many36`, `_many120`: one lone
-  100-byte segment on each of 36 to 120 connections with `DACK_TICKS` 1 of 100 cycles and host writes
-  answered after 60 to 200 cycles. A connection whose timer fires before the write response that confirms
-  its segment is marked fired, and the gate write that later makes its ACK due loses its push into the
-  firing queue when another connection fires in the same cycle or the queue is full. The ACK then waits
-  for the scan, 8,300 to 14,000 cycles, against the bound of doc/interface.rst, Where requests meet
-  (2,630 cycles for 36 connections, 8,174 for 120).
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

@@ -156,8 +156,10 @@ least ``snd_una``.
 
 ``snd_nxt`` counts bytes granted to segmentation, which can be up to 16
 grants ahead of what has left. Only ``snd_max`` tells what the peer can
-hold, so ``recover`` and the RTO follow it. After a timeout ``snd_nxt``
-falls back to ``snd_una`` and ``snd_max`` stays where it was.
+hold, so the RTO and the ``recover`` of fast recovery follow it. After a
+timeout ``snd_nxt`` falls back to ``snd_una`` and ``snd_max`` stays where it
+was. The grants made before the timeout still leave, so the timeout sets
+``recover`` to the end of those grants (see Timer events).
 
 Sequence comparisons are signed differences modulo 2^32. Every sum is taken
 modulo 2^32, which is exact as long as the flight and the peer window stay
@@ -345,8 +347,12 @@ Timer events (SEND_RTO, SEND_PERSIST)
 An RTO acts only while data is in flight and the window is not zero, because
 a firing can pass a cancel in ``flt_rtx``. It sets ``ssthresh = max(FlightSize
 / 2, 2 * SMSS)``, ``cwnd = SMSS``, leaves recovery, clears
-``dupacks`` and ``probe_new``, sets ``recover`` to ``snd_max`` if that is not
-behind it (RFC 6582 section 4), and moves ``snd_nxt`` back to ``snd_una``. Outside recovery with ``snd_una``
+``dupacks`` and ``probe_new``, sets ``recover`` to the later of ``snd_max`` and
+``snd_nxt`` unless it is already beyond both, and moves ``snd_nxt`` back to
+``snd_una``. RFC 6582 section 4 sets ``recover`` to the highest sequence
+number transmitted. ``snd_nxt`` is taken too because the grants made before
+the timeout leave after it, and the duplicate ACKs their segments draw must
+not start a fast retransmission of bytes the go-back sends again anyway. Outside recovery with ``snd_una``
 behind ``recover`` the timer has fired again on a segment the go-back already
 sent, and ``ssthresh`` is kept (RFC 5681 section 3.1). The bytes are then granted again as
 new data in slow start. The request carries ``backoff`` and ``retransmit``,
@@ -397,8 +403,10 @@ The cases worth naming:
    * - a record after the ACK that covers its segment
      - changes nothing, the ACK already moved ``snd_max``
    * - an RTO, then records of segments granted before it
-     - ``snd_max`` grows past ``recover``, and the records arm nothing.
-       The record of the go-back segment starts the RTO
+     - ``snd_max`` grows up to ``recover`` at most, and the records arm
+       nothing. The record of the go-back segment starts the RTO
+   * - an RTO, then duplicate ACKs drawn by segments granted before it
+     - no recovery while ``snd_una`` is at or below ``recover``
 
 Verification
 ------------
@@ -434,12 +442,14 @@ state back into the next event, so a fault in the unit cannot mask itself.
        first segment sent and not by the grant, kept by the next one,
        restarted by an ACK of new data, stopped by an ACK of every byte sent
        and started again by the next segment, a record below ``snd_una``, and
-       a go-back with ``recover`` at ``snd_max``. A timeout while the
+       a go-back with ``recover`` at the end of the grants made before it. A timeout while the
        flight is still leaving, where the records of segments granted
        before it leave the RTO stopped and the go-back segment starts it.
        A retransmit grant that comes
        after a full ACK, and one that comes after a timeout in recovery, both
-       sending nothing. Each step is also checked
+       sending nothing. Three duplicate ACKs after a timeout, drawn by
+       segments granted before it, that start no recovery, and a later
+       loss above ``recover`` that does. Each step is also checked
        against values worked by hand.
    * - random_1, random_2
      - 200,000 events in sequences of 20 to 400 on random connections, some

@@ -1046,7 +1046,8 @@ The timer then starts again, with the doubled interval, when the segment that re
 with an ACK of new data if one comes first. A
 fast retransmission resends the first unacknowledged segment, and recovery ends with the first ACK of every
 byte that had been sent when it began. A fast retransmission that is not yet granted when recovery ends,
-or when a timeout comes, is not sent. While
+or when a timeout comes, is not sent. After a timeout, duplicate ACKs start a fast retransmission only once
+snd_una has passed every byte granted before the timeout (RFC 6582 section 4). While
 the peer's window is zero and data is posted, one-byte probes are sent. The first goes ``PERSIST_TICKS``
 after the window closed, and each later interval is twice the one before, up to ``RTO_MAX`` (or
 ``PERSIST_TICKS`` itself when that is larger), as RFC 9293 section 3.8.6.1 asks. A window that opens ends

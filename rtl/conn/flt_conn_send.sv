@@ -58,6 +58,7 @@ module flt_conn_send (
     logic [31:0] ack_recover;    // ack - recover
     logic [31:0] una_recover;    // snd_una - recover
     logic [31:0] nxt_recover;    // snd_nxt - recover
+    logic [31:0] nxt_max;        // snd_nxt - snd_max
     logic [31:0] flight;         // snd_nxt - snd_una
     logic [31:0] tail_ahead;     // doorbell - send_tail
     logic        wnd_same;
@@ -128,6 +129,7 @@ module flt_conn_send (
     check_d.ack_recover   = ack_i - st.recover;
     check_d.una_recover   = st.snd_una - st.recover;
     check_d.nxt_recover   = st.snd_nxt - st.recover;
+    check_d.nxt_max       = st.snd_nxt - st.snd_max;
     check_d.flight        = st.snd_nxt - st.snd_una;
     check_d.tail_ahead    = tail_i - st.send_tail;
     check_d.wnd_same      = wnd_new == st.snd_wnd;
@@ -238,6 +240,7 @@ module flt_conn_send (
   logic                whole_left;  // a whole segment is left after the grant
   logic                rto_acts;
   logic                rto_repeat;  // snd_una behind recover outside recovery, a go-back was lost
+  logic                granted_ahead;  // snd_nxt beyond snd_max, grants not yet sent
   logic                probe;
   logic                probe_lost;  // persist ends and the new probe byte was not acknowledged
 
@@ -344,6 +347,7 @@ module flt_conn_send (
 
   assign rto_acts = check_q.flight != '0 && !check_q.wnd_zero;
   assign rto_repeat = !st.in_recovery && check_q.una_recover[31];
+  assign granted_ahead = !check_q.nxt_max[31] && check_q.nxt_max != '0;
   assign probe = check_q.wnd_zero && check_q.tail_ne_una;
   assign probe_lost = check_q.probe_new && persist_before && !persist_after && !ack_past_nxt;
 
@@ -511,7 +515,13 @@ module flt_conn_send (
           state_o.snd_nxt     = st.snd_una;
           state_o.in_recovery = 1'b0;
           state_o.dupacks     = '0;
-          if (!check_q.max_recover[31]) state_o.recover = st.snd_max;
+          // Grants made before the timeout still leave after it, so recover covers them as well as
+          // the bytes sent, and duplicate ACKs those segments draw cannot start a fast retransmission
+          if (granted_ahead) begin
+            if (!check_q.nxt_recover[31]) state_o.recover = st.snd_nxt;
+          end else if (!check_q.max_recover[31]) begin
+            state_o.recover = st.snd_max;
+          end
           rtx_o.backoff    = 1'b1;
           rtx_o.retransmit = 1'b1;
           wake_new_o       = 1'b1;
@@ -574,6 +584,12 @@ module flt_conn_send (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_q == SEND_SENT |-> state_o.snd_nxt == st.snd_nxt && !wake_new_o && !wake_retx_o)
   else $error("flt_conn_send: a sent record moved snd_nxt or woke the scheduler");
+
+  rto_recover_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timeout_o |-> $signed(32'(state_o.recover - st.snd_nxt)) >= 0 &&
+      $signed(32'(state_o.recover - st.snd_max)) >= 0)
+  else $error("flt_conn_send: recover behind a byte granted or sent before the timeout");
 
   one_wake_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

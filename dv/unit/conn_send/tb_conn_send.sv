@@ -386,7 +386,7 @@ module tb_conn_send;
     expect_flag("a record below snd_una changes nothing", expected.rtx_valid, 0);
     step(ev(SEND_RTO));
     expect_value("go-back", current.snd_nxt, 8000);
-    expect_value("recover at the highest byte sent", current.recover, 12000);
+    expect_value("recover at the end of the grants made before the timeout", current.recover, 32000);
     step(ev(SEND_ACK, 12000, 60000, 1'b1));
     expect_value("ACK of bytes sent before the go-back", current.snd_nxt, 12000);
     expect_flag("nothing sent is left, RTO off", expected.rtx.timer_op[TimerRto] == TOP_CANCEL, 1);
@@ -496,6 +496,44 @@ module tb_conn_send;
     expect_value("go-back segment", expected.bytes, 1000);
     step(ev(SEND_RETX));
     expect_value("no second copy on the retransmission path", expected.bytes, 0);
+    settle();
+
+    // Duplicate ACKs drawn by segments granted before a timeout and sent after it start no fast
+    // retransmission (RFC 6582 section 4), because recover covers those grants
+    current = base_state(0, 0, 100000, 60000, 40000, 65535, 4000);
+    step(ev(SEND_GRANT));
+    expect_value("grant of eight segments", current.snd_nxt, 32000);
+    step(sent(4000, 0));
+    step(sent(8000, 4000));
+    step(sent(12000, 8000));
+    step(ev(SEND_RTO));
+    expect_value("recover covers the grants", current.recover, 32000);
+    step(ev(SEND_GRANT));
+    expect_value("go-back segment", expected.bytes, 4000);
+    step(sent(4000, 0));
+    step(ev(SEND_ACK, 16000, 60000));
+    expect_value("ACK past the go-back", current.snd_nxt, 16000);
+    expect_value("slow start after the timeout", current.cwnd, 8000);
+    expect_value("recover kept", current.recover, 32000);
+    step(ev(SEND_GRANT));
+    expect_value("two segments in slow start", expected.bytes, 8000);
+    step(sent(20000, 16000));
+    step(sent(24000, 20000));
+    step(sent(28000, 24000));
+    step(sent(32000, 28000));
+    expect_value("the last grant before the timeout has left", current.snd_max, 32000);
+    repeat (3) step(ev(SEND_ACK, 16000, 60000));
+    expect_value("three duplicates counted", current.dupacks, 3);
+    expect_flag("no recovery below recover", current.in_recovery, 0);
+    expect_flag("no fast retransmission", expected.fast_retx, 0);
+    expect_flag("no resend asked for", expected.wake_retx, 0);
+    step(ev(SEND_ACK, 32000, 60000));
+    step(ev(SEND_GRANT));
+    step(sent(36000, 32000));
+    step(sent(40000, 36000));
+    step(ev(SEND_ACK, 36000, 60000));
+    repeat (3) step(ev(SEND_ACK, 36000, 60000));
+    expect_flag("a later loss above recover still recovers", current.in_recovery, 1);
     settle();
 
     // Zero window, persist and probes

@@ -242,6 +242,7 @@ package tb_conn_send_model_pkg;
       end
 
       SEND_RTO: begin
+        seq_t highest;
         if (flight != 0 && s.snd_wnd != 0) begin
           // A second timeout on a segment the go-back already resent keeps ssthresh (RFC 5681 section 3.1)
           if (s.in_recovery || diff(s.snd_una, s.recover) >= 0) r.state.ssthresh = clip(cut);
@@ -251,8 +252,10 @@ package tb_conn_send_model_pkg;
           r.state.snd_nxt = s.snd_una;
           r.state.in_recovery = 1'b0;
           r.state.dupacks = 0;
-          // RFC 6582 section 4: recover is the highest sequence number transmitted
-          if (diff(s.snd_max, s.recover) >= 0) r.state.recover = s.snd_max;
+          // RFC 6582 section 4: recover is the highest sequence number transmitted, here including the
+          // grants made before the timeout, which still leave after it
+          highest = diff(s.snd_nxt, s.snd_max) > 0 ? s.snd_nxt : s.snd_max;
+          if (diff(highest, s.recover) >= 0) r.state.recover = highest;
           // The timer stays stopped until the resend of snd_una leaves
           r.rtx.backoff = 1'b1;
           r.rtx.retransmit = 1'b1;

@@ -1043,7 +1043,9 @@ when ``CTRL.ENABLE`` is set. The timer starts when a segment with data leaves wh
 is unacknowledged, restarts with every ACK of new data and stops when every byte sent is acknowledged. A
 retransmission timeout moves snd_nxt back to snd_una and sends the data again as new data in slow start.
 The timer then starts again, with the doubled interval, when the segment that resends snd_una leaves, or
-with an ACK of new data if one comes first. A
+with an ACK of new data if one comes first. Two resends of snd_una are therefore one interval apart plus
+the time the later one takes from the firing to the egress, which covers its read and any of the up to
+sixteen grants of new data queued ahead of it. A
 fast retransmission resends the first unacknowledged segment, and recovery ends with the first ACK of every
 byte that had been sent when it began. A fast retransmission that is not yet granted when recovery ends,
 or when a timeout comes, is not sent. After a timeout, duplicate ACKs start a fast retransmission only once

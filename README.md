@@ -284,15 +284,20 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
 - `toe/b100_tx_rcut`, `toe/b4x25_tx_rcut`, `toe/b4x25_tx_rcut_sack`: the peer loses segments, sends
   duplicate ACKs (with SACK blocks in the `_sack` run) and then acknowledges in odd byte steps that land
   inside a fast or partial-ACK retransmission whose reads are under way. The 100G run fails only on the
-  `flt_axi` AR skid reads above; `b100_tx_rcut_sack` passes. The four-port runs, not traced, also start
-  resends below the model's `snd_una`, send a segment whose TSval is lower than the one before, and count
-  more retransmissions than the model.
+  `flt_axi` AR skid reads above; `b100_tx_rcut_sack` passes. The four-port runs also send a segment whose
+  TSval is lower than the one before, and two faults of the bench fail them. The peer releases an ACK step
+  in the cycle a queued resend of the same `snd_una` starts, too late for segmentation to trim it. The
+  model takes `recover` from the last beats it has seen when it releases the third duplicate ACK, while
+  the engine takes `snd_max`, which counts segments from their first beat into the egress, when that ACK
+  reaches it. The engine's recovery then ends later (at 48008 against 36006 in the `_sack` run), and the
+  model takes its further resends for a timeout, so the retransmission counts differ.
 - `toe/b100_tx_timer_queued`, `toe/b4x25_tx_timer_queued`, `toe/b100_tx_timer_ring`,
   `toe/b4x25_tx_timer_ring`: the bench's copy of the timer was changed to the rule of doc/interface.rst
   (after a timeout the timer starts again when the go-back leaves) without reworking when the peer releases
   its held ACKs, so no ACK is released and the runs end at their watchdog. `toe/b100_tx_timer_double`: the
-  fifth resend comes 4,680 cycles after the fourth with `RTO_MAX` at 4,000 cycles, over the bench's
-  allowance of 600; not traced.
+  bench stamps the fifth resend when its timer copy next steps, 600 cycles after the fifth model timeout,
+  so it reads 4,680 cycles after the fourth. The go-back segments leave 2,140, 4,130, 4,142 and 4,154
+  cycles apart with `RTO_MAX` at 4,000 cycles.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 
@@ -330,9 +335,7 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   released lets the connection's next delayed ACK leave as soon as it is confirmed.
 - Retransmission: after a timeout the timer stays stopped until the segment that resends `snd_una` leaves
   or an ACK of new data comes (doc/conn_send.rst), so a go-back whose record never comes, with no ACK after
-  it, leaves the connection without a timer. Recover at a timeout is `snd_max`, and grants made before the
-  timeout still leave after it, so duplicate ACKs of those bytes from a peer answering the go-back might
-  start a fast retransmission; no run makes that order yet. The `tx_rcut` test bounds a late resend by raw
+  it, leaves the connection without a timer. The `tx_rcut` test bounds a late resend by raw
   cycles (1,200 and 5,000) rather than by the counted bound of doc/interface.rst, Byte rings, and the
   `tx_reuse` test allows a go-back 300 cycles after its ACK, which seed 1 of the four-port build exceeds by
   11 cycles with a read already issued (CI runs its own seed, which passes).

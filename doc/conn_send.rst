@@ -352,9 +352,13 @@ a firing can pass a cancel in ``flt_rtx``. It sets ``ssthresh = max(FlightSize
 ``snd_una``. RFC 6582 section 4 sets ``recover`` to the highest sequence
 number transmitted. ``snd_nxt`` is taken too because the grants made before
 the timeout leave after it, and the duplicate ACKs their segments draw must
-not start a fast retransmission of bytes the go-back sends again anyway. Outside recovery with ``snd_una``
-behind ``recover`` the timer has fired again on a segment the go-back already
-sent, and ``ssthresh`` is kept (RFC 5681 section 3.1). The bytes are then granted again as
+not start a fast retransmission of bytes the go-back sends again anyway.
+
+Outside recovery with ``snd_una`` behind ``recover`` the timer has fired
+again on a segment that the go-back already granted, and ``ssthresh`` is kept
+(RFC 5681 section 3.1). Because ``recover`` covers the grants made before the
+first timeout, this also holds when the segment at ``snd_una`` was granted
+before it and has so far left only once. The bytes are then granted again as
 new data in slow start. The request carries ``backoff`` and ``retransmit``,
 and ``wake_new_o`` and ``timeout_o`` are set.
 

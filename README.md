@@ -335,7 +335,9 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   released lets the connection's next delayed ACK leave as soon as it is confirmed.
 - Retransmission: after a timeout the timer stays stopped until the segment that resends `snd_una` leaves
   or an ACK of new data comes (doc/conn_send.rst), so a go-back whose record never comes, with no ACK after
-  it, leaves the connection without a timer. The `tx_rcut` test bounds a late resend by raw
+  it, leaves the connection without a timer. Because a timeout sets `recover` past the grants made before it,
+  a second timeout on a segment that such a grant sent only once keeps `ssthresh`, where RFC 5681 section
+  3.1 would cut it. The `tx_rcut` test bounds a late resend by raw
   cycles (1,200 and 5,000) rather than by the counted bound of doc/interface.rst, Byte rings, and the
   `tx_reuse` test allows a go-back 300 cycles after its ACK, which seed 1 of the four-port build exceeds by
   11 cycles with a read already issued (CI runs its own seed, which passes).

@@ -476,7 +476,8 @@ carries its phase bit there.
    * - 5, 6
      - 399:368
      - ``recover``
-     - ``snd_max`` when fast recovery began (RFC 6582)
+     - ``snd_max`` when fast recovery began, or the later of ``snd_max``
+       and ``snd_nxt`` at a timeout (RFC 6582)
    * - 6
      - 401:400
      - ``dupacks``
@@ -1046,7 +1047,7 @@ dropped as any other (STALE_GEN), and a new install starts with the bit
 clear.
 
 A sent record keeps ``snd_max``, the sequence number after the highest byte
-sent, which the send rules use for ``recover`` and for the RTO (see the
+sent, which the send rules use for the RTO and for ``recover`` (see the
 send-side note). ``snd_nxt`` runs ahead of it by the bytes granted to
 segmentation and not yet sent, up to 16 grants. Every segment with data, SYN
 or FIN costs one slot of a lower port, which is one slot per 1,460 bytes

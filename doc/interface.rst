@@ -1053,10 +1053,13 @@ wait in its port's FIFO. The timer starts when a segment with data leaves while 
 is unacknowledged, restarts with every ACK of new data and stops when every byte sent is acknowledged. A
 retransmission timeout moves snd_nxt back to snd_una and sends the data again as new data in slow start.
 The timer then starts again, with the doubled interval, when the segment that resends snd_una leaves, or
-with an ACK of new data if one comes first. A
+with an ACK of new data if one comes first. Two resends of snd_una are therefore one interval apart plus
+the time the later one takes from the firing to the egress, which covers its read and any of the up to
+sixteen grants of new data queued ahead of it. A
 fast retransmission resends the first unacknowledged segment, and recovery ends with the first ACK of every
 byte that had been sent when it began. A fast retransmission that is not yet granted when recovery ends,
-or when a timeout comes, is not sent. While
+or when a timeout comes, is not sent. After a timeout, duplicate ACKs start a fast retransmission only once
+snd_una has passed every byte granted before the timeout (RFC 6582 section 4). While
 the peer's window is zero and data is posted, one-byte probes are sent. The first goes ``PERSIST_TICKS``
 after the window closed, and each later interval is twice the one before, up to ``RTO_MAX`` (or
 ``PERSIST_TICKS`` itself when that is larger), as RFC 9293 section 3.8.6.1 asks. A window that opens ends

@@ -21,6 +21,7 @@
   localparam longint      TxRcutCycles = 400_000;
   localparam int unsigned TxRcutGapLow = 20;
   localparam int unsigned TxRcutGapHigh = 150;
+  localparam longint      TxRcutEgressWait = (Ports == 1) ? 100 : 2800;  // first beat to the egress until the MAC port
 
   bit              rcut_on = 1'b0;
   int unsigned     rcut_number;
@@ -50,6 +51,28 @@
   longint          rcut_behind_worst = 0;
   int unsigned     rcut_resends = 0;
   int unsigned     rcut_trimmed = 0;
+
+  // Recovery bounds
+  // The engine sets recover from the segments handed to the egress when it
+  // takes the third duplicate ACK, which the port shows only later. The
+  // model takes the highest end that can have been counted, and an ACK
+  // between the end already on the port at the release and that bound may
+  // end recovery in the engine instead, so its resend is not required.
+  longint unsigned rcut_entry_cycle = 0;            // third duplicate released, 0 outside recovery
+  longint          rcut_recover_low = 0;            // end of the segments on the port by then
+  longint          rcut_wire_stop[Ports];           // end of the frame on the port, -1 until its header is in
+  int unsigned     rcut_band_acks = 0;              // ACKs between the two
+  int unsigned     rcut_dues_dropped = 0;           // resends due by the model and never sent
+
+  // A resend of snd_una long after the last ACK of new data is the timer's,
+  // and the resends still due by the model were dropped by its go-back.
+  function automatic int unsigned rcut_due_left(int unsigned number, longint offset, longint una,
+                                                longint unsigned start, int unsigned due);
+    if (!rcut_on || number != rcut_number || offset != una || !tx_new_ack_cycle.exists(number)) return due;
+    if (start < tx_new_ack_cycle[number] + tx_rto_cycles_set / 2) return due;
+    rcut_dues_dropped += due;
+    return 0;
+  endfunction
 
   // READS
   always @(posedge clk) begin
@@ -187,11 +210,68 @@
     return 14 + 4 * tx_conns[rcut_number].fields.vlans + (tx_conns[rcut_number].fields.ipv6 ? 40 : 20);
   endfunction
 
+  // RECOVER
+  function automatic void rcut_raise_recover(longint stop, bit on_port);
+    flt_ref_tx_pkg::tx_sender model;
+    model = tx_models[rcut_number];
+    if (rcut_entry_cycle == 0 || !model.in_recovery) return;
+    if (on_port && stop > rcut_recover_low) rcut_recover_low = stop;
+    if (stop > tx_offset(rcut_number, model.recover, stop)) begin
+      if (rcut_trace)
+        $display("[%0d] trace: recover %0d, counted from cycle %0d", cycle, stop, rcut_entry_cycle);
+      model.recover = tx_seq(rcut_number, stop);
+    end
+  endfunction
+
+  function automatic void rcut_header_seen(int unsigned port);
+    int unsigned l3;
+    int unsigned tcp;
+    int unsigned length;
+    longint      offset;
+    l3 = 14 + 4 * tx_conns[rcut_number].fields.vlans;
+    tcp = rcut_tcp_offset();
+    rcut_wire_stop[port] = 0;
+    if ({rcut_wire[port][tcp], rcut_wire[port][tcp+1]} != tx_conns[rcut_number].fields.src_port) return;
+    if (tx_conns[rcut_number].fields.ipv6) length = {rcut_wire[port][l3+4], rcut_wire[port][l3+5]};
+    else length = {rcut_wire[port][l3+2], rcut_wire[port][l3+3]} - 20;
+    length -= 4 * (rcut_wire[port][tcp+12] >> 4);
+    if (length == 0) return;
+    offset = tx_offset(rcut_number, {rcut_wire[port][tcp+4], rcut_wire[port][tcp+5], rcut_wire[port][tcp+6],
+                                     rcut_wire[port][tcp+7]}, rcut_sent_end);
+    rcut_wire_stop[port] = offset + length;
+    if (rcut_entry_cycle != 0 && rcut_wire_start[port] <= rcut_entry_cycle + TxRcutAckLatency + TxRcutEgressWait)
+      rcut_raise_recover(rcut_wire_stop[port], rcut_wire_start[port] <= rcut_entry_cycle);
+  endfunction
+
+  // Called by the peer for every ACK of the connection, before and after the model takes it
+  function automatic bit rcut_in_band(int unsigned number, longint offset);
+    if (!rcut_on || number != rcut_number || rcut_entry_cycle == 0 || !tx_models[number].in_recovery) return 1'b0;
+    return offset >= rcut_recover_low && offset > tx_conns[number].acked &&
+           offset < tx_offset(number, tx_models[number].recover, offset);
+  endfunction
+
+  function automatic int unsigned rcut_ack_taken(int unsigned number, flt_ref_tx_pkg::tx_ack_result_t result,
+                                                 bit band, int unsigned due);
+    if (!rcut_on || number != rcut_number) return due;
+    if (band) rcut_band_acks++;
+    if (result.full) rcut_entry_cycle = 0;
+    if (!result.entered) return due;
+
+    // Resends of the last recovery still due were dropped behind its full ACK or coalesced
+    rcut_dues_dropped += due - 1;
+    rcut_entry_cycle = cycle;
+    rcut_recover_low = tx_offset(number, tx_models[number].recover, tx_conns[number].sent_end);
+    for (int p = 0; p < Ports; p++)
+      if (rcut_wire[p].size() != 0 && rcut_wire_stop[p] > 0) rcut_raise_recover(rcut_wire_stop[p], 1'b1);
+    return due;
+  endfunction
+
   always @(posedge clk) begin
     for (int p = 0; p < Ports; p++) begin
       if (!bench_rst_n || !rcut_on) begin
         rcut_wire[p].delete();
         rcut_wire_resend[p] = 1'b0;
+        rcut_wire_stop[p] = -1;
       end else if (tx_tvalid[p] && tx_tready[p]) begin
         int unsigned tcp;
         if (rcut_wire[p].size() == 0) begin
@@ -202,6 +282,7 @@
 
         // Resend frames are known from their sequence number, long before the last beat
         tcp = rcut_tcp_offset();
+        if (rcut_wire_stop[p] < 0 && rcut_wire[p].size() >= tcp + 16) rcut_header_seen(p);
         if (!rcut_wire_resend[p] && rcut_wire[p].size() >= tcp + 8 &&
             {rcut_wire[p][tcp], rcut_wire[p][tcp+1]} == tx_conns[rcut_number].fields.src_port &&
             tx_offset(rcut_number, {rcut_wire[p][tcp+4], rcut_wire[p][tcp+5], rcut_wire[p][tcp+6], rcut_wire[p][tcp+7]},
@@ -211,21 +292,28 @@
           rcut_segment_seen(p, rcut_wire[p], rcut_wire_start[p], rcut_wire_ready[p]);
           rcut_wire[p].delete();
           rcut_wire_resend[p] = 1'b0;
+          rcut_wire_stop[p] = -1;
         end
       end
     end
   end
 
   // PEER ACKS
-  // A step that moves snd_una is released only when no resend can leave
-  // before segmentation knows of it. The shared check compares every
-  // resend with the model's snd_una when its last beat leaves, so a step
-  // released while a resend streams or a frame not yet known has started,
-  // while resend beats have landed that have not all left, or while the
-  // last reads of a resend are due within the ACK latency would fail a
-  // segment that the engine sent correctly.
+  // A step that moves snd_una is held while a resend streams or a frame
+  // not yet known has started, while resend beats have landed that have
+  // not all left, or while the last reads of a resend are due within the
+  // ACK latency. The steps then land in reads that segmentation can still
+  // trim. A resend that starts behind a step all the same is judged by the
+  // counted bound, not by the model's snd_una.
+  //
+  // Until every segment that can count towards recover has reached the
+  // port, no step reaches the model's recover, so that the model does not
+  // leave recovery on a bound that is still to rise.
   function automatic bit rcut_step_safe(longint from, longint to, output bit into_read);
     into_read = 1'b0;
+    if (rcut_entry_cycle != 0 && cycle <= rcut_entry_cycle + TxRcutAckLatency + TxRcutEgressWait + 16 &&
+        to >= tx_offset(rcut_number, tx_models[rcut_number].recover, to))
+      return 1'b0;
     for (int p = 0; p < Ports; p++)
       if (rcut_wire_resend[p] || (rcut_wire[p].size() != 0 && rcut_wire[p].size() < rcut_tcp_offset() + 8)) return 1'b0;
 
@@ -450,6 +538,11 @@
     rcut_behind_worst = 0;
     rcut_resends = 0;
     rcut_trimmed = 0;
+    rcut_entry_cycle = 0;
+    rcut_recover_low = 0;
+    rcut_band_acks = 0;
+    rcut_dues_dropped = 0;
+    for (int p = 0; p < Ports; p++) rcut_wire_stop[p] = -1;
     rcut_sack_acks = 0;
     rcut_sacked_left.delete();
     rcut_sacked_right.delete();
@@ -573,6 +666,8 @@
     $display("[%0d] FIGURE tx_rcut %0d stepped ACKs, %0d into a resend being read; %0d resends, %0d trimmed, %0d retransmissions, %0d due by the model and not sent",
              cycle, steps, into_read, rcut_resends, rcut_trimmed, tx_conns[number].retransmits,
              tx_conns[number].retransmits_due);
+    $display("[%0d] FIGURE tx_rcut %0d ACKs between the two bounds of recover, %0d resends due by the model dropped by a later recovery or timeout",
+             cycle, rcut_band_acks, rcut_dues_dropped);
     $display("[%0d] FIGURE tx_rcut %0d timeouts, %0d stale ring reads, %0d completion writes, %0d segments below a reported snd_una within the bound (%0d ready cycles at most), %0d over the bound of %0d, %0d with other bytes, %0d with a TCP checksum that does not fit them",
              cycle, tx_conns[number].timeouts, tx_stale_reads, cut_report_value[number].size(), rcut_behind,
              rcut_behind_worst, rcut_late, TxCutReportBound, rcut_refilled, rcut_bad_sums);

@@ -356,6 +356,7 @@
     effect_t                        effect;
     int unsigned                    id;
     tx_conn_t                       c;
+    bit                             band;
     c = tx_conns[number];
     model = tx_models[number];
 
@@ -391,11 +392,13 @@
     if (!model.in_recovery && model.cwnd >= model.ssthresh && model.cwnd != 0 &&
         flt_ref_tx_pkg::seq_lt(model.snd_una, h.ack))
       tx_ca_rounds += real'(h.ack - model.snd_una) / real'(model.cwnd);
+    band = rcut_in_band(number, offset);
     result = model.ack(h.ack, h.window, 1'b1);
     c.segments_in++;
     if (result.retransmit) c.retransmits_due++;
     if (result.duplicate) c.duplicates_sent++;
     if (result.entered) c.recovery_cycle = cycle;
+    c.retransmits_due = rcut_ack_taken(number, result, band, c.retransmits_due);
     if (offset > c.acked) begin
       tx_new_ack_cycle[number] = cycle;
       if (tx_stale_check || tx_race_cycles != 0) begin
@@ -637,6 +640,7 @@
       c.retransmits++;
       tx_retx_log[number].push_back(offset);
       tx_retx_start[number].push_back(start);
+      c.retransmits_due = rcut_due_left(number, offset, una, start, c.retransmits_due);
       if (c.retransmits_due != 0) begin
         retx_path = 1'b1;
         c.retransmits_due--;

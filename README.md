@@ -278,15 +278,6 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   fragment frames, one every 4.15 cycles, and counts 52 in `PASS_DROP` (`b4x25_frag_rate`: 1,008 recorded,
   42 dropped), measured outside the 120 s limit that stops both runs in `make test-toe`. The requirements
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
-- `toe/b100_tx_rcut`, `toe/b4x25_tx_rcut`, `toe/b4x25_tx_rcut_sack`: the peer loses segments, sends
-  duplicate ACKs (with SACK blocks in the `_sack` run) and then acknowledges in odd byte steps that land
-  inside a fast or partial-ACK retransmission whose reads are under way. `b100_tx_rcut_sack` passes. `b100_tx_rcut` counts 16
-  retransmissions against the model's 17, not traced. Two faults of the bench fail the four-port runs. The peer releases an ACK step
-  in the cycle a queued resend of the same `snd_una` starts, too late for segmentation to trim it. The
-  model takes `recover` from the last beats it has seen when it releases the third duplicate ACK, while
-  the engine takes `snd_max`, which counts segments from their first beat into the egress, when that ACK
-  reaches it. The engine's recovery then ends later (at 48008 against 36006 in the `_sack` run), and the
-  model takes its further resends for a timeout, so the retransmission counts differ.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
 

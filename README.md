@@ -283,9 +283,9 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
 
 Weaknesses found by review or by reasoning, not yet covered by a failing test:
 - Partial ACKs in fast recovery: the `tx_rcut` runs see fewer resends than partial ACKs (23 resends in
-  `b4x25_tx_rcut_sack` while the model left 41 dues unsent or dropped), because a partial ACK that comes
-  while a resend of the same `snd_una` is still due does not queue another. doc/conn_send.rst names only a
-  full ACK and a timeout as dropping a due resend. The runs pass because the bench accepts either outcome
+  `b4x25_tx_rcut_sack` while the model left 41 dues unsent or dropped). Not traced; partial ACKs that come
+  while a resend is still due appear to share it. doc/conn_send.rst names only a full ACK and a timeout as
+  dropping a due resend. The runs pass because the bench accepts either outcome
   for ACKs between its bounds of `recover`.
 - `dv/unit/tso`: with the bench's per-grant TSval draw taken out, which shifts the random stream of seed 2
   (100G), the retrieve phase sees an unexpected frame on connection 95 at cycle 240,476 and then ACK-number

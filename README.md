@@ -330,8 +330,9 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   11 cycles with a read already issued (CI runs its own seed, which passes).
 - `rtl/tso/flt_tso.sv` holds about 870 lines of logic, above the size at which the house style splits a
   file. Placement's ACK gate keeps a fired and a called bit per connection in 8,192 flops. The ACK generator
-  keeps a valid bit per connection of its table of values sent, and each segmentation path a known bit per
-  connection of its snd_una table, 4,096 flops each, beside the paused and armed bits that segmentation
+  keeps a valid bit per connection of its table of values sent, segmentation's table of the newest TSval
+  sent a known bit per connection, and each segmentation path a known bit per connection of its snd_una
+  table, 4,096 flops each, beside the paused and armed bits that segmentation
   already kept.
 - Per-connection counters rely on pipeline events and segment starts each coming at least two cycles apart
   (an assertion fires first). The top-level runs check counter 1 as the new in-order bytes only, as

@@ -347,6 +347,16 @@ into its own module, which gives the same netlist.
      - 23
      - ``tpl_rd_valid_i`` to the request queue
      - 15
+   * - ``flt_ackgen``
+     - 100G
+     - present
+     - 320 fakeregfile_128x64
+     - 202,904
+     - 113,943
+     - -1,069
+     - 23
+     - ``departed_ack_i`` to the request queue's waiting entries
+     - 41
    * - ``flt_conn``, with ``flt_ooo`` inside
      - both
      - before the delayed-ACK cancel was removed

@@ -233,8 +233,9 @@ register-file macros, setup slack -689 ps from the issuer's distance to its issu
 `make synth-flt_place-100g`, RTL before the drain walker and ACK gate changes). From `make synth` runs alone,
 on the RTL that doc/synth.rst names for each unit, the 100G build has 2,830 macros and the 4 x 25G build
 3,002, the ACK generator's table of values sent adds 64 more by the wrappers' mapping rule and
-segmentation's TSval table 32 (doc/ackgen.rst, doc/tso.rst). `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. The present
-RTL of every unit but `flt_sched`, `flt_ooo` and `flt_lookup` has not been through `make synth`.
+segmentation's TSval table 32 (doc/ackgen.rst, doc/tso.rst). `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`, and `flt_ackgen`
+by 1,069 ps (`make synth-flt_ackgen-100g`). The present RTL of every unit but `flt_sched`, `flt_ooo`,
+`flt_lookup` and `flt_ackgen` has not been through `make synth`.
 
 ## Known issues
 
@@ -244,8 +245,12 @@ Features not built or not complete:
   once they get there. A per-port count of granted bytes returned by egress would fix it (doc/sched.rst).
 - `make formal` covers the FIFOs only, and the eqy proof of M06 runs in the mutant stage. `make coverage`
   instruments `rtl/` only (`dv/coverage.vlt`). `make pnr` is not part of the project yet.
-- `make synth`: `flt_place` misses 533 MHz by 689 ps in the issuer and takes 101 minutes, and `flt_conn`
-  misses it by 321 ps on `grant_valid_i` to `timer_ready_o`. The `flt_toe` runs do not time the
+- `make synth`: `flt_place` misses 533 MHz by 689 ps in the issuer and takes 101 minutes, `flt_conn`
+  misses it by 321 ps on `grant_valid_i` to `timer_ready_o`, and `flt_ackgen` by 1,069 ps from
+  `departed_ack_i` through 41 levels to the waiting entries of its request queue, where a waiting request
+  takes the ACK number, window and TSval of departed segments and its checksum is patched in one cycle
+  (`make synth-flt_ackgen-100g`, present RTL). The unit was last synthesized before pure ACKs were ordered
+  behind data (+508 ps), so how much of the miss the TSval follow adds is not known. The `flt_toe` runs do not time the
   glue logic between units, because the unit tops are emptied there. Of the placement table restructure (doc/place.rst,
   rows PT1 to PT5) the burst counts, record indices, releases by job index and the remove ticket are built;
   the mark and failure epochs with their revalidation scan and the slot free lists are not, so cancel, kill

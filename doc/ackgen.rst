@@ -586,9 +586,10 @@ A retrieve or abort writes the template with the next generation, and
 requests issued after that are dropped as stale. A frame issued before the
 write was built from the old template and can still wait in the frame queue,
 the output register or the port FIFO of the egress. ``drained_o`` is low
-until every such frame has left its MAC port, and segmentation holds its
-context-write completion for it, so no pure ACK of the old generation
-leaves after the command completes.
+until every such frame has left its MAC port. For a retrieve, segmentation
+holds its context-write completion for it, so no pure ACK of the old
+generation leaves after the command completes. An abort does not wait for it
+(doc/ctrl.rst).
 
 Frames keep their order from issue to the frame queue, through the queue,
 and per port from the output register to the MAC. ``flt_ackgen_drain``

@@ -114,12 +114,16 @@ install writes the template again.
 
 Every send context write waits for ``send_done_i`` before the next step.
 ``flt_tso_pair`` raises it once every frame that both paths had decided to
-send when the write was taken has left its MAC port, and every pure ACK that
-the ACK generator had built by then has left as well. The write of a
+send when the write was taken has left its MAC port. For a RETRIEVE it also
+waits until every pure ACK that the ACK generator had built by then has left.
+An ABORT does not wait for pure ACKs, so a MAC port held low cannot hold the
+release of a connection whose out-of-order segments drew duplicate ACKs, and
+a pure ACK of the aborted connection that was already built can leave after
+the completion. The write of a
 removed connection carries the next generation, so it cancels the grants
 that hold a slot in either path and makes the queued ones stale. Together
-with the wait this means that no byte of the old generation is sent after the
-completion. A cancelled grant issues no further reads, and ``send_done_i``
+with the wait this means that no data byte of the old generation is sent after
+the completion. A cancelled grant issues no further reads, and ``send_done_i``
 also waits for every read taken before the write to return. A removed
 connection's context holds ring size 4 KiB and MSS 512, the smallest legal
 values, and a zero base.

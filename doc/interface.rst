@@ -1132,8 +1132,10 @@ Where requests meet
      - The command gives the segmentation unit the next generation. Grants in segmentation are cancelled
        and queued grants are dropped as stale. The segments already chosen for sending (at most one being
        sent and one being prepared) leave, and every send-ring read issued before the command has
-       returned, before the completion is written. The host may reuse the send ring once it sees the
-       completion.
+       returned, before the completion is written. A RETRIEVE also waits for every pure ACK already
+       built to leave, so no frame of the old generation follows its completion. An ABORT does not wait
+       for pure ACKs, and one of the aborted connection can leave after its completion. The host may
+       reuse the send ring once it sees the completion.
    * - INSTALL and a grant of the previous generation of that connection
      - Such a grant can only be queued, because the ABORT or RETRIEVE before the INSTALL drained the
        segmentation unit. It is dropped as stale and counted in ``STALE_GEN``.

@@ -63,6 +63,7 @@ module flt_ctrl_cmd
     output conn_id_t             send_conn_o,
     output send_ctx_t            send_o,
     input  logic                 send_done_i,        // segments decided before the write have left
+    output logic                 send_wait_acks_o,   // the wait also covers pure ACKs already built
     input  logic                 sent_valid_i,       // a segment started, as the pipeline takes it
     input  flt_tso_pkg::tso_sent_t sent_i,
     output logic                 send_resume_o,
@@ -490,6 +491,10 @@ module flt_ctrl_cmd
   logic                             walked_q;
 
   assign releasing = opcode_q == OpRetrieve || opcode_q == OpAbort;
+
+  // An abort does not wait for pure ACKs, so that a MAC port held low cannot hold the
+  // release of a connection whose out-of-order segments drew duplicate ACKs
+  assign send_wait_acks_o = opcode_q == OpRetrieve;
   assign released = state_q == ST_RELEASE && (quiet_q == ($clog2(
       QuietCycles + 1
   ))'(QuietCycles) || walked_q);

@@ -1188,6 +1188,7 @@ module flt_toe
   seq_t send_resume_seq;
   logic cmd_done;
   logic cmd_axi_error;
+  logic send_wait_acks;  // the command waits for pure ACKs built before its template write
 
   flt_ctrl_cmd #(
       .CFG(CFG)
@@ -1240,6 +1241,7 @@ module flt_toe
       .send_conn_o      (send_ctx_conn),
       .send_o           (send_ctx),
       .send_done_i      (send_ctx_done),
+      .send_wait_acks_o (send_wait_acks),
       .sent_valid_i     (conn_sent_valid && conn_sent_ready),
       .sent_i           (conn_sent),
       .send_resume_o    (send_resume),
@@ -1497,7 +1499,7 @@ module flt_toe
       .ctx_wr_data_i      (send_ctx),
       .ctx_done_o         (send_ctx_done),
       .ctx_done_conn_o    (),
-      .ack_drained_i      (ack_drained),
+      .ack_drained_i      (ack_drained || !send_wait_acks),
       .ack_ts_valid_i     (ack_ts_valid),
       .ack_ts_i           (ack_ts),
       .resume_valid_i     (send_resume),

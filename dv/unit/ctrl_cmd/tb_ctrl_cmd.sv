@@ -166,6 +166,7 @@ module tb_ctrl_cmd #(
       .send_conn_o     (send_conn),
       .send_o          (send_ctx),
       .send_done_i     (send_done),
+      .send_wait_acks_o(),
       .send_resume_o   (send_resume),
       .send_resume_seq_o(send_resume_seq),
       .hold_valid_o    (hold_valid),

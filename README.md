@@ -287,6 +287,11 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   their end outside the 120 s limit of listed runs.
 
 Weaknesses found by review or by reasoning, not yet covered by a failing test:
+- ABORT waits for the data frames decided before its context write but not for pure ACKs, so that a MAC
+  port held low does not hold an abort whose out-of-order segments drew duplicate ACKs (`b100_rx_flow`,
+  `b4x25_rx_flow`). A pure ACK of the aborted connection can then leave after the completion, and after
+  an INSTALL of the same tuple that follows it (doc/interface.rst, Where requests meet). No run checks this
+  case.
 - Partial ACKs in fast recovery: the `tx_rcut` runs see fewer resends than partial ACKs (23 resends in
   `b4x25_tx_rcut_sack` while the model left 41 dues unsent or dropped). Not traced; partial ACKs that come
   while a resend is still due appear to share it. doc/conn_send.rst names only a full ACK and a timeout as

@@ -357,6 +357,16 @@ into its own module, which gives the same netlist.
      - 23
      - ``departed_ack_i`` to the request queue's waiting entries
      - 41
+   * - ``flt_tso``
+     - 100G
+     - present
+     - 160 fakeregfile_128x64, 15 fakeregfile_64x64
+     - 269,424
+     - 83,961
+     - -217
+     - 11
+     - ``u_emit.drop_slot_o`` to the ``ack_lookup_o`` port
+     - 3
    * - ``flt_conn``, with ``flt_ooo`` inside
      - both
      - before the delayed-ACK cancel was removed

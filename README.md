@@ -234,8 +234,9 @@ register-file macros, setup slack -689 ps from the issuer's distance to its issu
 on the RTL that doc/synth.rst names for each unit, the 100G build has 2,830 macros and the 4 x 25G build
 3,002, the ACK generator's table of values sent adds 64 more by the wrappers' mapping rule and
 segmentation's TSval table 32 (doc/ackgen.rst, doc/tso.rst). `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`, and `flt_ackgen`
-by 1,069 ps (`make synth-flt_ackgen-100g`). The present RTL of every unit but `flt_sched`, `flt_ooo`,
-`flt_lookup` and `flt_ackgen` has not been through `make synth`.
+by 1,069 ps (`make synth-flt_ackgen-100g`), `flt_tso` by 217 ps (`make synth-flt_tso-100g`). The present
+RTL of every unit but `flt_sched`, `flt_ooo`, `flt_lookup`, `flt_ackgen`, `flt_tso` and `flt_axi` has not been
+through `make synth`.
 
 ## Known issues
 
@@ -250,7 +251,9 @@ Features not built or not complete:
   `departed_ack_i` through 41 levels to the waiting entries of its request queue, where a waiting request
   takes the ACK number, window and TSval of departed segments and its checksum is patched in one cycle
   (`make synth-flt_ackgen-100g`, present RTL). The unit was last synthesized before pure ACKs were ordered
-  behind data (+508 ps), so how much of the miss the TSval follow adds is not known. The `flt_toe` runs do not time the
+  behind data (+508 ps), so how much of the miss the TSval follow adds is not known. `flt_tso` misses it
+  by 217 ps on a 3-level path from a register of its emit stage to the `ack_lookup_o` port, which the
+  port's output budget decides (`make synth-flt_tso-100g`, present RTL). The `flt_toe` runs do not time the
   glue logic between units, because the unit tops are emptied there. Of the placement table restructure (doc/place.rst,
   rows PT1 to PT5) the burst counts, record indices, releases by job index and the remove ticket are built;
   the mark and failure epochs with their revalidation scan and the slot free lists are not, so cancel, kill
@@ -301,12 +304,14 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   (100G), the retrieve phase sees an unexpected frame on connection 95 at cycle 240,476 and then ACK-number
   and departure-record errors on connection 96, with the present RTL and with the one before the TSval
   order. Not traced, so the fault may be in the bench or the design. The committed bench keeps the draw.
-- `.ci/run` on a clean clone took 33 minutes on the 8-core machine, against the aim of half an hour. The
-  top-level bench takes most of it, and the test stage's runs and builds took 86 CPU minutes. No run or
-  check was shortened.
-- Coverage over the top-level runs (`make coverage-report` in CI): lines 98.1 %, branches 95.8 %, and 12
-  of 25 cover points hit over 146 runs. Every unit reaches 90 % of lines and branches, the lowest being
-  `tso` at 92.7 % and `top` at 92.8 % of branches and `frag` at 93.9 % of lines. `frag`, `ooo` and `top` are
+- `.ci/run` on a clean clone took 54 minutes on the 8-core machine (242 CPU minutes), against the aim of
+  half an hour, while two unit syntheses and other top-level runs shared the machine; the last run on an
+  otherwise idle machine took 40 minutes. The top-level bench takes most of it, and its longest runs take
+  6 to 11 minutes each (`b100_slow_window4096_s14`, `b100_rx_rate4096`, `b4x25_cmd_ack_retrieve`). No
+  run or check was shortened.
+- Coverage over the top-level runs (`make coverage-report` in CI): lines 98.2 %, branches 96.2 %, and 12
+  of 25 cover points hit over 196 runs. Every unit reaches 90 % of lines and branches, the lowest being
+  `top` at 92.9 % and `conn` at 93.4 % of branches and `frag` at 93.9 % of lines. `frag`, `ooo` and `top` are
   listed in `dv/known_failures.txt` for the cover points no run reaches (`coverage/<unit>:points`), which
   waives nothing else. Constant functions that only elaboration runs are left out
   (`dv/coverage_exclusions.txt`).

@@ -175,6 +175,11 @@ package flt_pkg;
     return ahead == '0 ? window_a > window_b : !ahead[31];
   endfunction
 
+  // TSval a is later than b modulo 2^32 (RFC 7323 section 5.2)
+  function automatic logic ts_later(logic [31:0] value, logic [31:0] mark);
+    return $signed(value - mark) > 0;
+  endfunction
+
   typedef struct packed {
     gen_t     gen;
     conn_id_t id;

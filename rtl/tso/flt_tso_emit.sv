@@ -117,12 +117,8 @@ module flt_tso_emit #(
     return ~fold(AccBits'(base) + AccBits'(part) + AccBits'(ts_sum));
   endfunction
 
-  function automatic logic later(logic [31:0] value, logic [31:0] mark);
-    return $signed(value - mark) > 0;
-  endfunction
-
   function automatic logic ts_passes(conn_ref_t conn, logic ts_on, logic [31:0] ts_val);
-    return passed_ts_valid_i && ts_on && passed_ts_i.conn == conn && later(passed_ts_i.ts_val, ts_val);
+    return passed_ts_valid_i && ts_on && passed_ts_i.conn == conn && ts_later(passed_ts_i.ts_val, ts_val);
   endfunction
 
   // Stores a network-order field at a byte offset of a wire-order header
@@ -373,11 +369,11 @@ module flt_tso_emit #(
   always_comb begin
     logic answer_over;
     logic passed_over;
-    answer_over = p3_ts_on && ts_answer_i.known && later(ts_answer_i.ts_val, p3_hdr_q.ts_val);
+    answer_over = p3_ts_on && ts_answer_i.known && ts_later(ts_answer_i.ts_val, p3_hdr_q.ts_val);
     passed_over = ts_passes(p3_seg_q.conn, p3_ts_on, p3_hdr_q.ts_val);
     p3_ts = p3_hdr_q.ts_val;
     if (answer_over && passed_over) begin
-      p3_ts = later(passed_ts_i.ts_val, ts_answer_i.ts_val) ? passed_ts_i.ts_val : ts_answer_i.ts_val;
+      p3_ts = ts_later(passed_ts_i.ts_val, ts_answer_i.ts_val) ? passed_ts_i.ts_val : ts_answer_i.ts_val;
     end else if (answer_over) begin
       p3_ts = ts_answer_i.ts_val;
     end else if (passed_over) begin

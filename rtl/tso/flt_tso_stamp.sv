@@ -33,10 +33,6 @@ module flt_tso_stamp #(
     logic [31:0] ts_val;
   } entry_t;
 
-  function automatic logic later(logic [31:0] value, logic [31:0] mark);
-    return $signed(value - mark) > 0;
-  endfunction
-
   // TABLE
   entry_t sent_entry;
   addr_t  sent_addr;
@@ -113,7 +109,7 @@ module flt_tso_stamp #(
     newer  = early_q || hits(read_conn_q);
     news   = early_q ? early_ts_q : sent_i.ts_val;
     first  = '{known: stored, ts_val: ram_data.ts_val};
-    if (newer && (!stored || later(news, ram_data.ts_val))) first = '{known: 1'b1, ts_val: news};
+    if (newer && (!stored || ts_later(news, ram_data.ts_val))) first = '{known: 1'b1, ts_val: news};
   end
 
   always_ff @(posedge clk_i) begin
@@ -123,7 +119,7 @@ module flt_tso_stamp #(
 
   always_comb begin
     second = first_q;
-    if (hits(first_conn_q) && (!first_q.known || later(sent_i.ts_val, first_q.ts_val))) begin
+    if (hits(first_conn_q) && (!first_q.known || ts_later(sent_i.ts_val, first_q.ts_val))) begin
       second = '{known: 1'b1, ts_val: sent_i.ts_val};
     end
   end

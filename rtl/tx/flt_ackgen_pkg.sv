@@ -101,10 +101,6 @@ package flt_ackgen_pkg;
     logic [31:0] ts_val;
   } ts_passed_t;
 
-  function automatic logic ts_later(logic [31:0] value, logic [31:0] mark);
-    return $signed(value - mark) > 0;
-  endfunction
-
   function automatic ts_passed_t ts_passed(ack_fields_t request, logic [1:0] ts_valid,
                                            conn_ref_t [1:0] departed_conn,
                                            logic [1:0][31:0] departed_ts);

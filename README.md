@@ -290,6 +290,10 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   their end outside the 120 s limit of listed runs.
 
 Weaknesses found by review or by reasoning, not yet covered by a failing test:
+- The newest TSval sent per connection is kept twice: in segmentation's TSval table (32 macros) and in
+  the ACK generator's table of values sent, whose widening to 85 bits doubled it to 64 macros. One table
+  answering both would save most of that. The ACK generator's queue also follows departed TSvals in every
+  slot in every cycle, on the path that misses 533 MHz by 1,069 ps.
 - ABORT waits for the data frames decided before its context write but not for pure ACKs, so that a MAC
   port held low does not hold an abort whose out-of-order segments drew duplicate ACKs (`b100_rx_flow`,
   `b4x25_rx_flow`). A pure ACK of the aborted connection can then leave after the completion, and after

@@ -131,9 +131,9 @@ write responses, reported in receive completions and acknowledged on the wire.
   transmit pass-through (`flt_tso_pass`, frames of up to 9,212 bytes). Segmentation keeps 16 grants in
   flight and reads in bursts of 16 beats cut only at 4 KiB pages. In the four-port build each egress port has
   its own new-data list, picked only while the port has credit, with grants of at most 9,216 bytes. Persist probes back off
-  exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments and
-  the pure ACKs built from its template have left their MAC ports and its send-ring reads have returned,
-  and a cancelled grant issues no further reads.
+  exponentially up to `RTO_MAX` (RFC 9293 section 3.8.6.1). Abort and retrieve wait until the old generation's segments have
+  left their MAC ports and its send-ring reads have returned, and a retrieve also waits for the pure ACKs
+  built from its template. A cancelled grant issues no further reads.
   Segmentation trims or skips granted bytes that a reported `snd_una` has passed, reads no send-ring beat
   below it, starts a segment that it enters at `snd_una` (summing the bytes below `snd_una` back out of the
   transmit buffer when they were read before the report), drops a segment acknowledged whole, and reports every segment it starts (`tso_sent_t`). RETRIEVE writes back the end of the last

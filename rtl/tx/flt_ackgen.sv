@@ -91,6 +91,36 @@ module flt_ackgen #(
     else run_q <= 1'b1;
   end
 
+  // DEPARTURES
+  // The records are registered before any compare, so every follow below sees
+  // a departure one cycle after the port reports it. Only the first beat of a
+  // queued frame looks at the records as they arrive (see the serializer).
+  logic      [1:0]       departed_valid_q;
+  conn_ref_t [1:0]       departed_conn_q;
+  seq_t      [1:0]       departed_ack_q;
+  logic      [1:0][15:0] departed_window_q;
+  logic      [1:0][15:0] departed_part_q;
+  logic      [1:0]       departed_ts_valid_q;
+  logic      [1:0][31:0] departed_ts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      departed_valid_q    <= '0;
+      departed_ts_valid_q <= '0;
+    end else begin
+      departed_valid_q    <= departed_valid_i;
+      departed_ts_valid_q <= departed_ts_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    departed_conn_q   <= departed_conn_i;
+    departed_ack_q    <= departed_ack_i;
+    departed_window_q <= departed_window_i;
+    departed_part_q   <= departed_part_i;
+    departed_ts_q     <= departed_ts_i;
+  end
+
   // REQUEST QUEUE
   logic     head_valid;
   logic     head_ready;
@@ -112,12 +142,14 @@ module flt_ackgen #(
       .out_ready_i      (head_ready),
       .out_req_o        (head),
       .out_superseded_o (head_superseded),
-      .departed_valid_i (departed_valid_i),
-      .departed_conn_i  (departed_conn_i),
-      .departed_ack_i   (departed_ack_i),
-      .departed_window_i(departed_window_i),
-      .departed_ts_valid_i(departed_ts_valid_i),
-      .departed_ts_i    (departed_ts_i),
+      .coming_valid_i   (departed_valid_i),
+      .coming_conn_i    (departed_conn_i),
+      .departed_valid_i (departed_valid_q),
+      .departed_conn_i  (departed_conn_q),
+      .departed_ack_i   (departed_ack_q),
+      .departed_window_i(departed_window_q),
+      .departed_ts_valid_i(departed_ts_valid_q),
+      .departed_ts_i    (departed_ts_q),
       .clear_valid_i    (ram_write),
       .clear_conn_i     (tpl_wr_conn_i),
       .coalesced_o      (coalesced_o)
@@ -227,15 +259,15 @@ module flt_ackgen #(
   function automatic track_t follow(track_t track);
     flt_ackgen_pkg::passed_t    result;
     flt_ackgen_pkg::ts_passed_t ts_result;
-    result = flt_ackgen_pkg::passed(track.fields, departed_valid_i, departed_conn_i, departed_ack_i,
-                                    departed_window_i);
-    ts_result = flt_ackgen_pkg::ts_passed(track.fields, departed_ts_valid_i, departed_conn_i,
-                                          departed_ts_i);
+    result = flt_ackgen_pkg::passed(track.fields, departed_valid_q, departed_conn_q, departed_ack_q,
+                                    departed_window_q);
+    ts_result = flt_ackgen_pkg::ts_passed(track.fields, departed_ts_valid_q, departed_conn_q,
+                                          departed_ts_q);
     if (result.raise) begin
       track.fields.ack    = result.ack;
       track.fields.window = result.window;
       track.raised        = 1'b1;
-      track.part          = departed_part_i[result.path];
+      track.part          = departed_part_q[result.path];
     end
     if (ts_result.raise) begin
       track.fields.ts_val = ts_result.ts_val;
@@ -503,17 +535,23 @@ module flt_ackgen #(
     beat.port  = frame.port;
   end
 
-  // A first beat does not go while a departure passes its frame, which is
-  // then changed in this cycle and sent after its checksum.
+  // A first beat does not go while a registered departure passes its frame,
+  // which is then changed in this cycle and sent after its checksum. A record
+  // of its connection at the port holds the first beat for a cycle, because
+  // that record reaches the compare only in the next cycle.
+  logic front_coming;
+
   assign front_passed = flt_ackgen_pkg::passed(
-      front.fields, departed_valid_i, departed_conn_i, departed_ack_i, departed_window_i
+      front.fields, departed_valid_q, departed_conn_q, departed_ack_q, departed_window_q
   );
   assign front_ts_passed = flt_ackgen_pkg::ts_passed(
-      front.fields, departed_ts_valid_i, departed_conn_i, departed_ts_i
+      front.fields, departed_ts_valid_q, departed_conn_q, departed_ts_q
   );
+  assign front_coming = departed_valid_i[0] && departed_conn_i[0] == front.fields.conn
+                        || departed_valid_i[1] && departed_conn_i[1] == front.fields.conn;
   assign beat_valid = frame_valid && !front_drop
                       && (started || queued_fresh_q[queued_head_q] && !front_passed.raise
-                          && !front_passed.drop && !front_ts_passed.raise);
+                          && !front_passed.drop && !front_ts_passed.raise && !front_coming);
   assign beat_push = beat_valid && beat_ready;
   assign frame_pop = beat_push && beat.last || front_drop;
   assign frame_done = frame_pop;

@@ -15,6 +15,10 @@ module flt_ackgen_queue #(
     output flt_pkg::ack_req_t out_req_o,
     output logic              out_superseded_o, // drop the head instead of sending it
 
+    // DEPARTURE RECORDS AS THEY ARRIVE, REGISTERED INTO THE INPUTS BELOW
+    input logic [1:0] coming_valid_i,
+    input flt_pkg::conn_ref_t [1:0] coming_conn_i,
+
     // DATA SEGMENTS WHOSE FIRST BEAT WAS TAKEN
     input logic [1:0] departed_valid_i,
     input flt_pkg::conn_ref_t [1:0] departed_conn_i,
@@ -62,13 +66,13 @@ module flt_ackgen_queue #(
   // A request may have waited in front of this unit while a data segment of
   // its connection left, so the table of the newest values sent is read as
   // the request is taken.
-  logic             in_take;
-  logic             newest_valid;
-  conn_ref_t        newest_conn;
-  seq_t             newest_ack;
-  logic      [15:0] newest_window;
-  logic             newest_ts_valid;
-  logic      [31:0] newest_ts;
+  logic                  in_take;
+  logic      [1:0]       newest_valid;
+  conn_ref_t [1:0]       newest_conn;
+  seq_t      [1:0]       newest_ack;
+  logic      [1:0][15:0] newest_window;
+  logic      [1:0]       newest_ts_valid;
+  logic      [1:0][31:0] newest_ts;
 
   assign in_take = in_valid_i && in_ready_o;
 
@@ -85,6 +89,8 @@ module flt_ackgen_queue #(
       .departed_ts_i    (departed_ts_i),
       .clear_valid_i    (clear_valid_i),
       .clear_conn_i     (clear_conn_i),
+      .coming_valid_i   (coming_valid_i),
+      .coming_conn_i    (coming_conn_i),
       .rd_valid_i       (in_take),
       .rd_conn_i        (in_req_i.conn.id),
       .newest_valid_o   (newest_valid),
@@ -114,17 +120,6 @@ module flt_ackgen_queue #(
   logic                              arrival_leave;
   ack_req_t                          arrival;
 
-  // The table's answer stands as the only departure for the newest entry
-  logic      [            1:0]       sent_valid;
-  conn_ref_t [            1:0]       sent_conn;
-  seq_t      [            1:0]       sent_ack;
-  logic      [            1:0][15:0] sent_window;
-
-  assign sent_valid    = {1'b0, newest_valid};
-  assign sent_conn     = {2{newest_conn}};
-  assign sent_ack      = {2{newest_ack}};
-  assign sent_window   = {2{newest_window}};
-
   assign arrival_valid = waiting_count_q > InCountBits'(fresh_q);
   assign arrival       = waiting_q[0];
   assign arrival_leave = arrival_valid && arrival_ready;
@@ -137,15 +132,15 @@ module flt_ackgen_queue #(
     // verilator lint_on UNUSEDSIGNAL
     logic                    [InCountBits-1:0] slot;
 
-    // Follow the departures, or the table for the newest entry
+    // Follow the departures, or the table's answer for the newest entry
     for (int unsigned i = 0; i < InDepth; i++) begin
       updated[i] = waiting_q[i];
       if (fresh_q && InCountBits'(i) == waiting_count_q - 1'b1) begin
-        result = flt_ackgen_pkg::passed(flt_ackgen_pkg::fields_of(waiting_q[i]), sent_valid,
-                                        sent_conn, sent_ack, sent_window);
+        result = flt_ackgen_pkg::passed(flt_ackgen_pkg::fields_of(waiting_q[i]), newest_valid,
+                                        newest_conn, newest_ack, newest_window);
         updated[i].ts_val = flt_ackgen_pkg::ts_passed(
-            flt_ackgen_pkg::fields_of(waiting_q[i]), sent_valid & {2{newest_ts_valid}}, sent_conn,
-            {2{newest_ts}}
+            flt_ackgen_pkg::fields_of(waiting_q[i]), newest_valid & newest_ts_valid, newest_conn,
+            newest_ts
         ).ts_val;
       end else begin
         result = passed(waiting_q[i]);

@@ -18,15 +18,21 @@ module flt_ackgen_sent #(
     input logic              clear_valid_i,
     input flt_pkg::conn_id_t clear_conn_i,
 
+    // RECORDS THAT ARRIVE AS DEPARTURES IN THE NEXT CYCLE
+    input logic [1:0] coming_valid_i,
+    input flt_pkg::conn_ref_t [1:0] coming_conn_i,
+
     // LOOKUP
-    input  logic                      rd_valid_i,
-    input  flt_pkg::conn_id_t         rd_conn_i,
-    output logic                      newest_valid_o,  // the cycle after the read
-    output flt_pkg::conn_ref_t        newest_conn_o,
-    output flt_pkg::seq_t             newest_ack_o,
-    output logic               [15:0] newest_window_o,
-    output logic                      newest_ts_valid_o,
-    output logic               [31:0] newest_ts_o
+    // The answer comes the cycle after the read, as two records in the form
+    // of departures. Lane 1 is used only for the departures of that cycle.
+    input  logic                          rd_valid_i,
+    input  flt_pkg::conn_id_t             rd_conn_i,
+    output logic               [1:0]      newest_valid_o,
+    output flt_pkg::conn_ref_t [1:0]      newest_conn_o,
+    output flt_pkg::seq_t      [1:0]      newest_ack_o,
+    output logic               [1:0][15:0] newest_window_o,
+    output logic               [1:0]      newest_ts_valid_o,
+    output logic               [1:0][31:0] newest_ts_o
 );
 
   import flt_pkg::*;
@@ -53,7 +59,7 @@ module flt_ackgen_sent #(
   assign latest_path = departed_valid_i[1] && (!departed_valid_i[0] || ack_fields_ahead(
       departed_ack_i[1], departed_window_i[1], departed_ack_i[0], departed_window_i[0]
   ));
-  assign latest_addr = departed_conn_i[latest_path].id[AddrBits-1:0];
+  assign latest_addr = departed_conn_i[departed_valid_i[0] ? 0 : 1].id[AddrBits-1:0];
   assign latest.gen = departed_conn_i[latest_path].gen;
   assign latest.ack = departed_ack_i[latest_path];
   assign latest.window = departed_window_i[latest_path];
@@ -95,26 +101,32 @@ module flt_ackgen_sent #(
 
   // READ
   // The RAM returns the old word for a departure in the read cycle, so that
-  // departure is kept beside it. A departure in the answer cycle is newer
-  // still and is answered directly, because departures of one connection
-  // never go back.
-  logic  read_q;
-  logic  read_known_q;
-  logic  bypass_q;
-  addr_t read_addr_q;
-  sent_t bypass_data_q;
-  logic  latest_hit;
-  sent_t newest;
+  // departure is kept beside it. The departures of the answer cycle are newer
+  // still and are answered as they are, because departures of one connection
+  // never go back. Whether they hit is decided from the records one cycle
+  // ahead, so the answer select comes from a flop.
+  logic       read_q;
+  logic       read_known_q;
+  logic       bypass_q;
+  logic [1:0] hit_q;
+  addr_t      read_addr_q;
+  sent_t      bypass_data_q;
+  sent_t      stored;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q       <= 1'b0;
       read_known_q <= 1'b0;
       bypass_q     <= 1'b0;
+      hit_q        <= '0;
     end else begin
       read_q       <= rd_valid_i;
       read_known_q <= known_q[rd_conn_i[AddrBits-1:0]] && !read_cleared;
       bypass_q     <= latest_valid && latest_addr == rd_conn_i[AddrBits-1:0] && !read_cleared;
+      for (int unsigned p = 0; p < 2; p++) begin
+        hit_q[p] <= rd_valid_i && coming_valid_i[p]
+                    && coming_conn_i[p].id[AddrBits-1:0] == rd_conn_i[AddrBits-1:0];
+      end
     end
   end
 
@@ -123,14 +135,25 @@ module flt_ackgen_sent #(
     bypass_data_q <= latest;
   end
 
-  assign latest_hit = latest_valid && latest_addr == read_addr_q;
-  assign newest = latest_hit ? latest : bypass_q ? bypass_data_q : ram_data;
-  assign newest_valid_o = read_q && (latest_hit || bypass_q || read_known_q);
-  assign newest_conn_o = '{gen: newest.gen, id: conn_id_t'(read_addr_q)};
-  assign newest_ack_o = newest.ack;
-  assign newest_window_o = newest.window;
-  assign newest_ts_valid_o = newest.ts_valid;
-  assign newest_ts_o = newest.ts_val;
+  assign stored = bypass_q ? bypass_data_q : ram_data;
+
+  always_comb begin
+    if (hit_q != '0) begin
+      newest_valid_o    = departed_valid_i & hit_q;
+      newest_conn_o     = departed_conn_i;
+      newest_ack_o      = departed_ack_i;
+      newest_window_o   = departed_window_i;
+      newest_ts_valid_o = departed_ts_valid_i;
+      newest_ts_o       = departed_ts_i;
+    end else begin
+      newest_valid_o    = {1'b0, read_q && (bypass_q || read_known_q)};
+      newest_conn_o     = {2{conn_ref_t'{gen: stored.gen, id: conn_id_t'(read_addr_q)}}};
+      newest_ack_o      = {2{stored.ack}};
+      newest_window_o   = {2{stored.window}};
+      newest_ts_valid_o = {2{stored.ts_valid}};
+      newest_ts_o       = {2{stored.ts_val}};
+    end
+  end
 
   // ASSERTIONS
   initial begin
@@ -141,6 +164,10 @@ module flt_ackgen_sent #(
   one_connection_departs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     departed_valid_i == 2'b11 |-> departed_conn_i[0].id == departed_conn_i[1].id);
+
+  records_become_departures :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    departed_valid_i == $past(coming_valid_i));
 
   connection_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -395,11 +395,25 @@ and its first beat waits for that cycle. The ACK number, window and checksum
 are written over beats 1 and 2 as they leave. A dropped frame leaves the
 queue without a beat, frees its credit and pulses ``superseded_o``.
 
+The departure records are registered at the unit's inputs before any of
+these comparisons, so a record that arrives in cycle r is compared with the
+input register, the queue, the issued requests and the frame queue in r+1,
+and a request or frame that it changes holds the new values from r+2. A
+request that moves from one stage to the next in r+1 is compared on its way,
+as in every other cycle, so no move between stages misses a record. The
+first beat of the frame at the head of the frame queue does not go into the
+output register in r while the record is of its connection, whatever its
+values, because the compare for that record comes only in r+1. We hold it
+for that cycle rather than compare at the port, which would put the input
+delay and a 32-bit compare in front of the whole frame queue.
+
 A frame whose first beat is in the output register is at the head of the
 ACK class, which the egress serves before data, so no data segment of its
 port can start before it. Only a segment whose first beat is taken in the
 cycle the frame's first beat enters the output register can still leave
-ahead of it with newer values.
+ahead of it with newer values. Put in terms of the records, a frame whose
+first beat is taken in a cycle after the record's carries the record's values
+or is dropped, and one taken in or before that cycle keeps its own.
 
 Values already sent
 -------------------
@@ -413,7 +427,7 @@ above as if that segment had left while it waited. A request that placement
 forms after a segment left is never older than the segment, so the rule
 leaves it alone.
 
-The values are written blindly on every departure, because the ACK fields of
+The values are written blindly on every registered departure, because the ACK fields of
 the data segments of one connection never go back when they leave (the
 segmentation note, section Order with pure ACKs). Both paths can report in
 one cycle only for the same connection, since the egress takes one beat per
@@ -422,23 +436,31 @@ one cycle is an assertion failure.
 
 A request taken in cycle t is answered in cycle t+1 as follows, so that no
 departure falls between the table and the comparisons that follow the
-request.
+request. The cycles are those in which the record is at ``departed_valid_i``.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - departure of the connection
+   * - record of the connection
      - seen by the request through
-   * - before cycle t
+   * - before cycle t-1
      - the RAM word read in cycle t
+   * - in cycle t-1
+     - a register beside the RAM, because the record is written in cycle t
+       and the RAM returns the old word for a read of the address being
+       written
    * - in cycle t
-     - a register beside the RAM, because the RAM returns the old word for a
-       read of the address being written
-   * - in cycle t+1
-     - the answer itself, which takes the departure directly
-   * - from cycle t+2 on
-     - the comparison of every waiting request with each departure
+     - the answer itself, which is then the registered record of both paths,
+       chosen by a flop that compares the record's connection with the
+       request's in cycle t
+   * - from cycle t+1 on
+     - the comparison of every waiting request with each registered record
+
+The answer is given to the newest request as a pair of records, in the
+form of the two departures, so the request makes one compare in depth as in
+any other cycle. Only the registered records of the answer cycle use both
+halves of the pair.
 
 A known bit per connection says that the values are valid. Reset clears every
 bit, and a template write clears the bit of its connection, after a
@@ -627,7 +649,8 @@ only one user wins the read port, that connection numbers are in range, that
 templates have at most two tags, and that no ready or valid is high in reset.
 The queue asserts at most one entry per connection, a count that matches
 its entries and no request taken into a full input register. The table of
-values sent asserts that departures in one cycle are of one connection.
+values sent asserts that departures in one cycle are of one connection and
+that its registered records are those that arrived a cycle before.
 
 Verification
 ------------
@@ -714,6 +737,16 @@ and its cycle with the read cycle plus two.
      - the immediate one leaves with the record's ACK number and window, the
        other two are dropped with one ``superseded_o`` pulse each, and the
        last three requests leave unchanged
+   * - hand-over
+     - output always ready, a departure record of a request's connection from
+       4 cycles before to 19 cycles after the request is taken, for the three
+       kinds of the in-flight case and for a record with the request's ACK
+       fields and a later TSval
+     - a frame whose first beat is taken after the record's cycle carries the
+       record's ACK number, window and TSval, or is missing with one
+       ``superseded_o`` pulse for the two kinds that are dropped; a frame
+       taken earlier keeps the request's values; both outcomes occur for
+       every kind
    * - TSval passed
      - a held request with timestamps, then a departure record of its
        connection with the same ACK fields and a later TSval, from 3 cycles

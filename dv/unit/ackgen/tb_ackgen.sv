@@ -234,6 +234,15 @@ module tb_ackgen #(
     return 16'(sum);
   endfunction
 
+  // Frames and departure records of one watched connection
+  int                watch_conn = -1;
+  int                watch_frames;
+  longint            watch_first;  // cycle the first beat of its last frame was taken
+  seq_t              watch_ack;
+  logic       [15:0] watch_window;
+  logic       [31:0] watch_ts;
+  longint            record_cycle;  // cycle its last departure record was at the unit
+
   function automatic void check_frame(bytes_t b, port_t port);
     int                   at;
     int                   tags;
@@ -379,6 +388,13 @@ module tb_ackgen #(
     end else begin
       for (int i = 0; i <= match; i++) void'(pending[conn].pop_front());
     end
+    if (conn == watch_conn) begin
+      watch_frames++;
+      watch_first  = first_beat_cycle;
+      watch_ack    = ack;
+      watch_window = window;
+      watch_ts     = ts_val;
+    end
     frames_for[conn] = frames_for.exists(conn) ? frames_for[conn] + 1 : 1;
     frames++;
     frames_total++;
@@ -412,6 +428,10 @@ module tb_ackgen #(
           if (e.due != cycle) fail($sformatf("template response at %0d, due %0d", cycle, e.due));
           if (rsp_data != e.data) fail("template response data");
         end
+      end
+
+      foreach (departed_valid[p]) begin
+        if (departed_valid[p] && int'(departed_conn[p].id) == watch_conn) record_cycle = cycle;
       end
 
       if (stale) stales++;
@@ -1331,6 +1351,119 @@ module tb_ackgen #(
     forget_departures();
   endtask
 
+  // A departure record of a request's connection from 4 cycles before to 19
+  // cycles after the request is taken, with the output always ready, so the
+  // request meets it in every stage and in every move between stages. A frame
+  // whose first beat is taken after the record's cycle must carry the record's
+  // values, or is dropped where the rule drops it. A frame taken in or before
+  // that cycle left ahead of the segment and keeps the request's values. Kinds
+  // 0 to 2 are those of the in-flight case, and kind 3 is a record with the
+  // request's ACK fields and a later TSval.
+  task automatic test_handover();
+    ack_req_t          request;
+    ack_req_t          raised;
+    conn_ref_t         conn;
+    conn_id_t          id;
+    int                dropped_before;
+    int                outcomes      [4][2];  // left ahead, passed
+    bit                after_record;
+    logic       [31:0] later_ts;
+    $display("departures in every stage of a request on an open output");
+    drain();
+    clear_accounts();
+    for (int kind = 0; kind < 4; kind++) begin
+      id = active[2];
+      if (kind == 3) begin
+        foreach (active[k]) if (model[int'(active[k])].ts_on) id = active[k];
+        if (!model[int'(id)].ts_on) begin
+          fail("no connection with timestamps");
+          break;
+        end
+      end
+      conn = '{gen: model[int'(id)].gen, id: id};
+      outcomes[kind] = '{0, 0};
+      for (int offset = -5; offset <= 18; offset++) begin
+        forget_departures();
+        request = random_request(id, 0);
+        request.immediate = kind != 1;
+        request.ts_valid = 1'b1;
+        request.sack_count = kind == 2 ? 2'd1 : 2'd0;
+        request.sack[0].left = request.ack + 32'd2000;
+        request.sack[0].right = request.ack + 32'd3000;
+        later_ts = request.ts_val + 32'($urandom_range(1, 1000));
+        raised = request;
+        if (kind == 3) raised.ts_val = later_ts;
+        else begin
+          raised.ack = request.ack + (kind == 2 ? 32'd2000 : 32'd1000);
+          raised.window = 16'h1000;
+        end
+        watch_conn = int'(id);
+        watch_frames = 0;
+        record_cycle = -1;
+        dropped_before = supersedes;
+        fork
+          begin
+            wait_cycles(8);
+            req_valid <= 1'b1;
+            req <= request;
+            @(posedge clk);
+            if (!req_ready) fail("request not taken in its first cycle");
+            req_valid <= 1'b0;
+          end
+          begin
+            wait_cycles(8 + offset);
+            if (kind == 3) depart_ts(offset & 1, conn, request.ack, request.window, later_ts);
+            else depart(offset & 1, conn, raised.ack, raised.window);
+          end
+        join
+        pending[int'(id)].push_back(raised);
+        drain();
+        pending[int'(id)].delete();
+
+        after_record = watch_frames == 0 || watch_first > record_cycle;
+        outcomes[kind][int'(after_record)]++;
+        if (record_cycle < 0 || watch_frames > 1) begin
+          fail($sformatf("kind %0d offset %0d: record seen %0d, %0d frames", kind, offset,
+                         record_cycle >= 0, watch_frames));
+        end else if (kind == 1 || kind == 2) begin
+          if (after_record != (watch_frames == 0) || (supersedes - dropped_before == 1) != after_record)
+            fail($sformatf(
+                 "kind %0d offset %0d: first beat at %0d, record at %0d, %0d frames, %0d dropped",
+                 kind,
+                 offset,
+                 watch_first,
+                 record_cycle,
+                 watch_frames,
+                 supersedes - dropped_before
+                 ));
+        end else if (watch_frames != 1 || supersedes != dropped_before) begin
+          fail($sformatf("kind %0d offset %0d: %0d frames, %0d dropped", kind, offset, watch_frames,
+                         supersedes - dropped_before));
+        end else if (after_record ? watch_ack != raised.ack || watch_window != raised.window
+                                    || model[int'(id)].ts_on && watch_ts != raised.ts_val
+                                  : watch_ack != request.ack || watch_window != request.window
+                                    || model[int'(id)].ts_on && watch_ts != request.ts_val) begin
+          fail($sformatf(
+               "kind %0d offset %0d: first beat at %0d, record at %0d, ACK %h window %h TSval %h",
+               kind,
+               offset,
+               watch_first,
+               record_cycle,
+               watch_ack,
+               watch_window,
+               watch_ts
+               ));
+        end
+      end
+      if (outcomes[kind][0] == 0 || outcomes[kind][1] == 0)
+        fail($sformatf("kind %0d: %0d frames left ahead of the record, %0d after it", kind,
+                       outcomes[kind][0], outcomes[kind][1]));
+    end
+    watch_conn = -1;
+    check_accounts("hand-over");
+    forget_departures();
+  endtask
+
   // ACK frames issued before a template write, still in the unit or queued at
   // the MAC, keep drained low until they have left their ports.
   task automatic test_drain();
@@ -1372,6 +1505,7 @@ module tb_ackgen #(
     test_order();
     test_in_flight();
     test_sent_table();
+    test_handover();
     test_ts_passed();
     test_drain();
 

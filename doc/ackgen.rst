@@ -379,33 +379,41 @@ TSval is below the segment's (signed difference modulo 2^32) takes the
 segment's TSval, whatever the ACK fields do, because the peer would drop a
 segment with a lower TSval than one it has seen (RFC 7323 section 5.3). The
 later of two segments is used. A frame already built takes the new TSval
-like new ACK fields. Its queued sum leaves out the TSval it was built with,
-its checksum becomes ~(sum + ACK part + TSval sum) a cycle later, and the
-TSval is written over beats 1 and 2 with the ACK fields.
+like new ACK fields, and the TSval is written over beats 1 and 2 with them.
 
 The same rule follows a request after its issue, up to the cycle in which
 its first beat goes into the output register. The head is compared in the
 cycle it is issued, then the request on its way to the frame builder, the
 three builder stages and every frame in the frame queue. A request passed
 before the builder takes it is built with the new values. A built frame
-keeps the request's ACK fields beside it with the builder's TCP sum without
-the ACK number and window. When it is passed, it takes the segment's values,
-its checksum becomes ~(sum + ``departed_part_i``) one cycle later (RFC 1624),
-and its first beat waits for that cycle. The ACK number, window and checksum
-are written over beats 1 and 2 as they leave. A dropped frame leaves the
-queue without a beat, frees its credit and pulses ``superseded_o``.
+keeps the request's ACK fields and TSval beside it, with the builder's TCP
+sum without the ACK number, window and TSval. When it is passed, it takes
+the segment's values and its checksum becomes ~(sum + ``departed_part_i`` +
+TSval sum) (RFC 1624), the TSval sum only with timestamps. The checksum
+takes two cycles, a plain sum and then the fold, and the first beat waits
+for both. The ACK number, window, TSval and checksum are written over beats
+1 and 2 as they leave. A dropped frame leaves the queue without a beat,
+frees its credit and pulses ``superseded_o``.
 
 The departure records are registered at the unit's inputs before any of
 these comparisons, so a record that arrives in cycle r is compared with the
-input register, the queue, the issued requests and the frame queue in r+1,
-and a request or frame that it changes holds the new values from r+2. A
-request that moves from one stage to the next in r+1 is compared on its way,
-as in every other cycle, so no move between stages misses a record. The
-first beat of the frame at the head of the frame queue does not go into the
-output register in r while the record is of its connection, whatever its
-values, because the compare for that record comes only in r+1. We hold it
-for that cycle rather than compare at the port, which would put the input
-delay and a 32-bit compare in front of the whole frame queue.
+input register, the queue, the issued requests and the frame queue in r+1.
+A request ahead of the frame queue that it changes holds the new values
+from r+2. In the frame queue the compare and the change take a cycle each,
+so a queued frame holds the new values from r+3 and the checksum for them
+from r+5. A record that arrives in r+1 is compared in r+2 with the frame as
+it was before the change for the record of r, which gives the same outcome,
+because the records of one connection never go back. A request or frame that moves from one stage to
+the next in r+1 is compared on its way, as in every other cycle, so no move
+between stages misses a record.
+
+The first beat of the frame at the head of the frame queue does not go into
+the output register in r or r+1 while the record is of its connection,
+whatever its values, and not in r+2 when the compare found the frame
+passed. In r and r+1 only the connection numbers are compared. We hold the
+first beat for these cycles rather than compare the values at the port or
+in the registers, which would put the input delay or two carry chains in
+front of the output and the whole frame queue.
 
 A frame whose first beat is in the output register is at the head of the
 ACK class, which the egress serves before data, so no data segment of its

@@ -398,97 +398,182 @@ module flt_ackgen #(
   );
 
   // Serializer signals that the tracks below depend on
-  logic                    [1:0] beat_q;
-  logic                          beat_ready;
-  logic                          beat_valid;
-  // Only whether the frame is passed is read
-  // verilator lint_off UNUSEDSIGNAL
-  flt_ackgen_pkg::passed_t       front_passed;
-  flt_ackgen_pkg::ts_passed_t    front_ts_passed;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                          beat_push;
-  logic                          front_drop;
-  beat_t                         beat;
+  logic [1:0] beat_q;
+  logic       beat_ready;
+  logic       beat_valid;
+  logic       beat_push;
+  logic       front_drop;
+  logic       started;
+  beat_t      beat;
 
   // TRACKS OF THE QUEUED FRAMES
-  // Each queued frame has its request's fields beside it. A raised frame
-  // gets its checksum from the sum without the ACK fields and TSval one cycle
-  // after the raise, and its first beat waits for it.
-  localparam int unsigned TrackPtrBits = $clog2(FrameDepth);
+  // Each queued frame has its request's fields beside it, in a shift queue
+  // whose slot 0 belongs to the frame at the serializer. A registered
+  // departure is compared with every slot in one cycle and applied in the
+  // next, so no path holds both. The next compare already runs against the
+  // slot as it was before that apply, which gives the same outcome because
+  // the departures of one connection never go back.
+  // The ACK fields of a raise are taken from the records a cycle later, so
+  // the compare result does not fan out to them.
+  typedef struct packed {
+    logic        drop;
+    logic        raise;
+    logic        path;
+    logic        ts_raise;
+    logic [31:0] ts_val;
+  } hit_t;
 
-  typedef logic [TrackPtrBits-1:0] track_ptr_t;
+  seq_t [1:0]       applied_ack_q;
+  logic [1:0][15:0] applied_window_q;
+  logic [1:0][15:0] applied_part_q;
 
-  track_t                      queued_q       [FrameDepth];
-  logic       [          15:0] queued_base_q  [FrameDepth];
-  logic       [           5:0] queued_tcp_q   [FrameDepth];
-  logic       [          15:0] queued_csum_q  [FrameDepth];
-  logic       [FrameDepth-1:0] queued_fresh_q;
-  logic       [FrameDepth-1:0] queued_frozen;
-  track_ptr_t                  queued_head_q;
-  track_ptr_t                  queued_tail_q;
-  track_t                      queued_next    [FrameDepth];
-  track_t                      built_track;
-  // The checksum of the head comes from its own register, not from part
+  always_ff @(posedge clk_i) begin
+    applied_ack_q    <= departed_ack_q;
+    applied_window_q <= departed_window_q;
+    applied_part_q   <= departed_part_q;
+  end
+
+  function automatic hit_t hit_of(flt_ackgen_pkg::ack_fields_t fields);
+    // Only the flags and the path are read
+    // verilator lint_off UNUSEDSIGNAL
+    flt_ackgen_pkg::passed_t    result;
+    // verilator lint_on UNUSEDSIGNAL
+    flt_ackgen_pkg::ts_passed_t ts_result;
+    hit_t                       hit;
+    result = flt_ackgen_pkg::passed(fields, departed_valid_q, departed_conn_q, departed_ack_q,
+                                    departed_window_q);
+    ts_result = flt_ackgen_pkg::ts_passed(fields, departed_ts_valid_q, departed_conn_q,
+                                          departed_ts_q);
+    hit.drop     = result.drop;
+    hit.raise    = result.raise;
+    hit.path     = result.path;
+    hit.ts_raise = ts_result.raise;
+    hit.ts_val   = ts_result.ts_val;
+    return hit;
+  endfunction
+
+  function automatic track_t apply(track_t track, hit_t hit);
+    if (hit.raise) begin
+      track.fields.ack    = applied_ack_q[hit.path];
+      track.fields.window = applied_window_q[hit.path];
+      track.raised        = 1'b1;
+      track.part          = applied_part_q[hit.path];
+    end
+    if (hit.ts_raise) begin
+      track.fields.ts_val = hit.ts_val;
+      track.raised        = 1'b1;
+    end
+    if (hit.drop) track.drop = 1'b1;
+    return track;
+  endfunction
+
+  // A raised frame gets its checksum in two steps, a plain sum of the sum
+  // without the ACK fields and TSval, the ACK part and the TSval halves, then
+  // the fold. Its first beat waits until both steps have seen the last change.
+  function automatic logic [17:0] slot_sum(logic [15:0] base, logic [15:0] part, logic ts_on,
+                                           logic [31:0] ts_val);
+    logic [31:0] ts_taken;
+    ts_taken = ts_on ? ts_val : '0;
+    return 18'(base) + 18'(part) + 18'(ts_taken[31:16]) + 18'(ts_taken[15:0]);
+  endfunction
+
+  // End-around carry chosen, not added
+  function automatic logic [15:0] fold_invert(logic [17:0] sum);
+    logic [16:0] plain;
+    logic [15:0] plus_one;
+    plain    = {1'b0, sum[15:0]} + 17'(sum[17:16]);
+    plus_one = sum[15:0] + 16'(sum[17:16]) + 16'd1;
+    return ~(plain[16] ? plus_one : plain[15:0]);
+  endfunction
+
+  localparam int unsigned SlotBits = $clog2(FrameDepth + 1);
+
+  typedef logic [SlotBits-1:0] slot_count_t;
+
+  // The TSval as built is read only before the queue
   // verilator lint_off UNUSEDSIGNAL
-  track_t                      front;
+  track_t                    queued_q      [FrameDepth];
   // verilator lint_on UNUSEDSIGNAL
-  logic                        started;
+  hit_t                      queued_hit_q  [FrameDepth];
+  logic        [       15:0] queued_base_q [FrameDepth];
+  logic        [        5:0] queued_tcp_q  [FrameDepth];
+  logic        [       17:0] queued_sum_q  [FrameDepth];
+  logic        [       15:0] queued_csum_q [FrameDepth];
+  logic        [        1:0] queued_wait_q [FrameDepth];  // cycles until the checksum is current
+  slot_count_t               queued_count_q;
+  slot_count_t               write_slot;
+  track_t                    next_track    [FrameDepth];
+  hit_t                      next_hit      [FrameDepth];
+  logic        [        1:0] next_wait     [FrameDepth];
 
-  // The sum kept for a queued frame leaves out the TSval it was built with
-  logic [15:0] built_base_only;
-  logic [15:0] built_ts_out;
-  logic [15:0] queued_ts_sum [FrameDepth];
-
-  assign built_ts_out = ~add_fold(build_track_q[2].ts_built[31:16], build_track_q[2].ts_built[15:0]);
-  assign built_base_only = build_track_q[2].ts_on ? add_fold(built_base, built_ts_out) : built_base;
-
+  // Slot 0 is frozen once its first beat has gone
   always_comb begin
     for (int unsigned i = 0; i < FrameDepth; i++) begin
-      queued_ts_sum[i] = queued_q[i].ts_on ? add_fold(queued_q[i].fields.ts_val[31:16],
-                                                      queued_q[i].fields.ts_val[15:0]) : '0;
+      if (i == 0 && started) begin
+        next_track[i] = queued_q[i];
+        next_hit[i]   = '0;
+        next_wait[i]  = queued_wait_q[i];
+      end else begin
+        next_track[i] = apply(queued_q[i], queued_hit_q[i]);
+        next_hit[i]   = hit_of(queued_q[i].fields);
+        if (queued_hit_q[i].raise || queued_hit_q[i].ts_raise) next_wait[i] = 2'd2;
+        else if (queued_wait_q[i] != '0) next_wait[i] = queued_wait_q[i] - 1'b1;
+        else next_wait[i] = '0;
+      end
     end
   end
 
-  assign built_track = follow(build_track_q[2]);
-  assign front       = queued_q[queued_head_q];
-
-  // The frame at the head is frozen once its first beat has gone
-  always_comb begin
-    for (int unsigned i = 0; i < FrameDepth; i++) begin
-      queued_frozen[i] = queued_head_q == track_ptr_t'(i) && (started || beat_push);
-      queued_next[i]   = queued_frozen[i] ? queued_q[i] : follow(queued_q[i]);
-    end
-  end
+  assign write_slot = queued_count_q - slot_count_t'(frame_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_head_q <= '0;
-      queued_tail_q <= '0;
+      queued_count_q <= '0;
+      for (int unsigned i = 0; i < FrameDepth; i++) queued_wait_q[i] <= '0;
     end else begin
-      if (built_valid) queued_tail_q <= queued_tail_q + 1'b1;
-      if (frame_pop) queued_head_q <= queued_head_q + 1'b1;
+      queued_count_q <= write_slot + slot_count_t'(built_valid);
+      for (int unsigned i = 0; i < FrameDepth; i++) begin
+        if (built_valid && write_slot == slot_count_t'(i)) begin
+          queued_wait_q[i] <= build_track_q[2].raised ? 2'd2 : 2'd0;
+        end else if (frame_pop && i + 1 < FrameDepth) begin
+          queued_wait_q[i] <= next_wait[i+1];
+        end else begin
+          queued_wait_q[i] <= next_wait[i];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < FrameDepth; i++) begin
-      if (built_valid && queued_tail_q == track_ptr_t'(i)) begin
-        queued_q[i]       <= built_track;
-        queued_base_q[i]  <= built_base_only;
-        queued_tcp_q[i]   <= built_tcp;
-        queued_fresh_q[i] <= !built_track.raised;
+      if (built_valid && write_slot == slot_count_t'(i)) begin
+        queued_q[i]      <= build_track_q[2];
+        queued_hit_q[i]  <= hit_of(build_track_q[2].fields);
+        queued_base_q[i] <= built_base;
+        queued_tcp_q[i]  <= built_tcp;
+      end else if (frame_pop && i + 1 < FrameDepth) begin
+        queued_q[i]      <= next_track[i+1];
+        queued_hit_q[i]  <= next_hit[i+1];
+        queued_base_q[i] <= queued_base_q[i+1];
+        queued_tcp_q[i]  <= queued_tcp_q[i+1];
       end else begin
-        queued_q[i]       <= queued_next[i];
-        queued_fresh_q[i] <= queued_next[i].part == queued_q[i].part
-                             && queued_next[i].fields.ts_val == queued_q[i].fields.ts_val;
-        queued_csum_q[i]  <= ~add_fold(add_fold(queued_base_q[i], queued_q[i].part), queued_ts_sum[i]);
+        queued_q[i]     <= next_track[i];
+        queued_hit_q[i] <= next_hit[i];
+      end
+      if (frame_pop && i + 1 < FrameDepth) begin
+        queued_sum_q[i]  <= slot_sum(queued_base_q[i+1], queued_q[i+1].part, queued_q[i+1].ts_on,
+                                     queued_q[i+1].fields.ts_val);
+        queued_csum_q[i] <= fold_invert(queued_sum_q[i+1]);
+      end else begin
+        queued_sum_q[i]  <= slot_sum(queued_base_q[i], queued_q[i].part, queued_q[i].ts_on,
+                                     queued_q[i].fields.ts_val);
+        queued_csum_q[i] <= fold_invert(queued_sum_q[i]);
       end
     end
   end
 
   // BEAT SERIALIZER
   assign started    = beat_q != 2'd0;
-  assign front_drop = frame_valid && !started && front.drop;
+  assign front_drop = frame_valid && !started && queued_q[0].drop;
 
   // A raised frame gets its ACK number, window and checksum written over
   // beats 1 and 2, which hold them in every header layout.
@@ -499,30 +584,30 @@ module flt_ackgen #(
     logic [ 2*BeatBits-1:0] patch;
     logic [2*BeatBytes-1:0] lanes;
     field = {
-      front.fields.ts_val[7:0],
-      front.fields.ts_val[15:8],
-      front.fields.ts_val[23:16],
-      front.fields.ts_val[31:24],
+      queued_q[0].fields.ts_val[7:0],
+      queued_q[0].fields.ts_val[15:8],
+      queued_q[0].fields.ts_val[23:16],
+      queued_q[0].fields.ts_val[31:24],
       48'h0,
-      queued_csum_q[queued_head_q][7:0],
-      queued_csum_q[queued_head_q][15:8],
-      front.fields.window[7:0],
-      front.fields.window[15:8],
+      queued_csum_q[0][7:0],
+      queued_csum_q[0][15:8],
+      queued_q[0].fields.window[7:0],
+      queued_q[0].fields.window[15:8],
       16'h0,
-      front.fields.ack[7:0],
-      front.fields.ack[15:8],
-      front.fields.ack[23:16],
-      front.fields.ack[31:24]
+      queued_q[0].fields.ack[7:0],
+      queued_q[0].fields.ack[15:8],
+      queued_q[0].fields.ack[23:16],
+      queued_q[0].fields.ack[31:24]
     };
-    shift = 7'(queued_tcp_q[queued_head_q]) + 7'd8 - 7'(BeatBytes);
+    shift = 7'(queued_tcp_q[0]) + 7'd8 - 7'(BeatBytes);
     patch = (2 * BeatBits)'(field) << (8 * shift);
-    field_lanes = {front.ts_on ? 4'hf : 4'h0, 6'h0, 10'b11_1100_1111};
+    field_lanes = {queued_q[0].ts_on ? 4'hf : 4'h0, 6'h0, 10'b11_1100_1111};
     lanes = (2 * BeatBytes)'(field_lanes) << shift;
     if (beat_q == 2'd2) begin
       patch = patch >> BeatBits;
       lanes = lanes >> BeatBytes;
     end
-    if (!front.raised || beat_q == 2'd0 || beat_q == 2'd3) lanes = '0;
+    if (!queued_q[0].raised || beat_q == 2'd0 || beat_q == 2'd3) lanes = '0;
 
     beat      = '0;
     beat.data = frame.data[BeatBits*beat_q+:BeatBits];
@@ -535,25 +620,25 @@ module flt_ackgen #(
     beat.port  = frame.port;
   end
 
-  // A first beat does not go while a registered departure passes its frame,
-  // which is then changed in this cycle and sent after its checksum. A record
-  // of its connection at the port holds the first beat for a cycle, because
-  // that record reaches the compare only in the next cycle.
-  logic front_coming;
+  // The first beat waits while a departure of its connection is at the port,
+  // in the departure registers or in the slot's compare result, and while its
+  // checksum is not current. Only connection numbers are compared in front
+  // of the first beat, because the whole compare would put two carry chains
+  // in front of the output and the queue.
+  logic front_held;
 
-  assign front_passed = flt_ackgen_pkg::passed(
-      front.fields, departed_valid_q, departed_conn_q, departed_ack_q, departed_window_q
-  );
-  assign front_ts_passed = flt_ackgen_pkg::ts_passed(
-      front.fields, departed_ts_valid_q, departed_conn_q, departed_ts_q
-  );
-  assign front_coming = departed_valid_i[0] && departed_conn_i[0] == front.fields.conn
-                        || departed_valid_i[1] && departed_conn_i[1] == front.fields.conn;
-  assign beat_valid = frame_valid && !front_drop
-                      && (started || queued_fresh_q[queued_head_q] && !front_passed.raise
-                          && !front_passed.drop && !front_ts_passed.raise && !front_coming);
-  assign beat_push = beat_valid && beat_ready;
-  assign frame_pop = beat_push && beat.last || front_drop;
+  always_comb begin
+    front_held = queued_hit_q[0].drop || queued_hit_q[0].raise || queued_hit_q[0].ts_raise
+                 || queued_wait_q[0] != '0;
+    for (int unsigned p = 0; p < 2; p++) begin
+      front_held |= departed_valid_q[p] && departed_conn_q[p] == queued_q[0].fields.conn;
+      front_held |= departed_valid_i[p] && departed_conn_i[p] == queued_q[0].fields.conn;
+    end
+  end
+
+  assign beat_valid = frame_valid && !front_drop && (started || !front_held);
+  assign beat_push  = beat_valid && beat_ready;
+  assign frame_pop  = beat_push && beat.last || front_drop;
   assign frame_done = frame_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -575,7 +660,12 @@ module flt_ackgen #(
   out_t skid_in;
   out_t skid_out;
 
-  assign skid_in = '{beat: beat, conn: front.fields.conn, ts_on: front.ts_on, ts_val: front.fields.ts_val};
+  assign skid_in = '{
+      beat: beat,
+      conn: queued_q[0].fields.conn,
+      ts_on: queued_q[0].ts_on,
+      ts_val: queued_q[0].fields.ts_val
+  };
   assign out_beat_o = skid_out.beat;
 
   flt_skid #(
@@ -688,8 +778,7 @@ module flt_ackgen #(
 
   tracks_follow_frames :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    queued_tail_q - queued_head_q == track_ptr_t'(frame_count)
-    && frame_count <= CreditBits'(FrameDepth));
+    CreditBits'(queued_count_q) == frame_count && frame_count <= CreditBits'(FrameDepth));
 
   credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= CreditBits'(FrameDepth));

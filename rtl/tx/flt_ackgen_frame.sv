@@ -21,7 +21,7 @@ module flt_ackgen_frame #(
     output logic [2:0] out_beats_o,
     output logic [5:0] out_last_bytes_o,
     output flt_pkg::port_t out_port_o,
-    output logic [15:0] out_base_o,  // TCP sum without ACK number and window
+    output logic [15:0] out_base_o,  // TCP sum without ACK number, window and TSval
     output logic [5:0] out_tcp_o  // TCP header offset
 );
 
@@ -268,8 +268,11 @@ module flt_ackgen_frame #(
   logic            a_ipv6_q;
   logic      [6:0] a_total_q;
   port_t           a_port_q;
-  sum_t            a_ack_out_q;  // complements of the ACK number and window, to take them out
+  sum_t            a_ack_out_q;  // complements of the ACK fields and TSval, to take them out
+  logic     [31:0] ts_out;
   logic      [5:0] a_tcp_offset_q;
+
+  assign ts_out = use_ts ? ~in_req_i.ts_val : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -293,7 +296,7 @@ module flt_ackgen_frame #(
       a_total_q <= total_bytes;
       a_port_q <= in_tpl_i.port;
       a_ack_out_q    <= sum_t'(16'(~in_req_i.ack[31:16])) + sum_t'(16'(~in_req_i.ack[15:0]))
-                        + sum_t'(16'(~in_req_i.window));
+                        + sum_t'(16'(~in_req_i.window)) + sum_t'(ts_out[31:16]) + sum_t'(ts_out[15:0]);
       a_tcp_offset_q <= 6'(l2_bytes) + l3_bytes;
     end
   end

@@ -412,8 +412,9 @@ ACK class, which the egress serves before data, so no data segment of its
 port can start before it. Only a segment whose first beat is taken in the
 cycle the frame's first beat enters the output register can still leave
 ahead of it with newer values. Put in terms of the records, a frame whose
-first beat is taken in a cycle after the record's carries the record's values
-or is dropped, and one taken in or before that cycle keeps its own.
+first beat is first valid on ``out_valid_o`` in a cycle after the record's
+carries the record's values or is dropped, and one valid in or before that
+cycle keeps its own, however long the output then holds it.
 
 Values already sent
 -------------------
@@ -551,6 +552,18 @@ the queue in t-1 and can be issued as the queue head in t.
 No stage has more than one carry-propagate add. The widest sum is 48 words of
 16 bits, below 2^22, so 24 bits never overflow and the fold needs only one
 16-bit add.
+
+The flow maps a subtract to a ripple carry chain, about 1.4 ns for 32 bits at
+the slow corner, and a follow of the departures makes such compares for every
+waiting request in one cycle. The serial-order, window and TSval compares of
+``flt_ackgen_pkg`` are therefore built from 4-bit compares joined by a tree,
+and the one's-complement add of the ACK fields in the issue path takes its
+carries from a prefix tree with the end-around carry fed back into every bit.
+The head and tail of the request queue are one-hot, so each entry's select
+and write enable come from a flop of its own. An entry that leaves still
+follows the departures in that cycle, which is harmless because it is free
+afterwards, so the issue decision, which comes late from ``order_hold_i``,
+gates only the merge into the head and the append.
 
 .. list-table:: Latency with an idle unit and ``out_ready_i`` high
    :header-rows: 1
@@ -742,8 +755,8 @@ and its cycle with the read cycle plus two.
        4 cycles before to 19 cycles after the request is taken, for the three
        kinds of the in-flight case and for a record with the request's ACK
        fields and a later TSval
-     - a frame whose first beat is taken after the record's cycle carries the
-       record's ACK number, window and TSval, or is missing with one
+     - a frame whose first beat is valid (and taken) after the record's cycle
+       carries the record's ACK number, window and TSval, or is missing with one
        ``superseded_o`` pulse for the two kinds that are dropped; a frame
        taken earlier keeps the request's values; both outcomes occur for
        every kind

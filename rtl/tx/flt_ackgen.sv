@@ -76,11 +76,26 @@ module flt_ackgen #(
     port_t                port;
   } frame_t;
 
-  // One's-complement add with the end-around carry
+  // One's-complement add with the end-around carry. The carries come from a
+  // prefix tree, because the flow maps a plain add and the increment after it
+  // to two ripple chains.
   function automatic logic [15:0] add_fold(logic [15:0] a, logic [15:0] b);
-    logic [16:0] plain;
-    plain = {1'b0, a} + {1'b0, b};
-    return plain[16] ? plain[15:0] + 16'd1 : plain[15:0];
+    logic [15:0] generated;
+    logic [15:0] propagated;
+    logic [15:0] carry;
+    generated  = a & b;
+    propagated = a ^ b;
+    for (int unsigned span = 1; span < 16; span *= 2) begin
+      for (int unsigned i = 15; i >= span; i--) begin
+        generated[i]  = generated[i] | propagated[i] & generated[i-span];
+        propagated[i] = propagated[i] & propagated[i-span];
+      end
+    end
+    carry[0] = generated[15];
+    for (int unsigned i = 1; i < 16; i++) begin
+      carry[i] = generated[i-1] | propagated[i-1] & generated[15];
+    end
+    return a ^ b ^ carry;
   endfunction
 
   // RUN FLAG

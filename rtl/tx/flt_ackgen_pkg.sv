@@ -40,10 +40,47 @@ package flt_ackgen_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic logic after(seq_t first, seq_t second);
-    seq_t ahead;
-    ahead = first - second;
-    return ahead != '0 && !ahead[31];
+  // SERIAL ORDER
+  // The flow maps a subtract to a ripple carry chain, which takes about
+  // 1.4 ns for 32 bits at the slow corner, and every follow of a departure
+  // makes several such compares. The order is therefore taken from 4-bit
+  // compares joined by a tree.
+  function automatic logic below(logic [31:0] a, logic [31:0] b);  // unsigned a < b
+    logic [7:0] less;
+    logic [7:0] same;
+    logic [3:0] less_pair;
+    logic [3:0] same_pair;
+    logic [1:0] less_quad;
+    logic       same_high;
+    for (int unsigned g = 0; g < 8; g++) begin
+      less[g] = a[4*g+:4] < b[4*g+:4];
+      same[g] = a[4*g+:4] == b[4*g+:4];
+    end
+    for (int unsigned g = 0; g < 4; g++) begin
+      less_pair[g] = less[2*g+1] || same[2*g+1] && less[2*g];
+      same_pair[g] = same[2*g+1] && same[2*g];
+    end
+    for (int unsigned g = 0; g < 2; g++) begin
+      less_quad[g] = less_pair[2*g+1] || same_pair[2*g+1] && less_pair[2*g];
+    end
+    same_high = same_pair[3] && same_pair[2];
+    return less_quad[1] || same_high && less_quad[0];
+  endfunction
+
+  // Sign bit of first - second
+  function automatic logic behind(logic [31:0] first, logic [31:0] second);
+    return first[31] ^ second[31] ^ below({1'b0, first[30:0]}, {1'b0, second[30:0]});
+  endfunction
+
+  // first is later than second modulo 2^32, as flt_pkg::ts_later
+  function automatic logic after(logic [31:0] first, logic [31:0] second);
+    return first != second && !behind(first, second);
+  endfunction
+
+  // As flt_pkg::ack_fields_ahead
+  function automatic logic fields_ahead(seq_t ack_a, logic [15:0] window_a, seq_t ack_b,
+                                        logic [15:0] window_b);
+    return ack_a == ack_b ? below(32'(window_b), 32'(window_a)) : !behind(ack_a, ack_b);
   endfunction
 
   // A data segment of the connection with a higher ACK number, or the same
@@ -70,7 +107,7 @@ package flt_ackgen_pkg;
     for (int unsigned p = 0; p < 2; p++) begin
       same[p] = departed_valid[p] && departed_conn[p] == request.conn;
       over_request[p] = same[p] &&
-          ack_fields_ahead(departed_ack[p], departed_window[p], request.ack, request.window);
+          fields_ahead(departed_ack[p], departed_window[p], request.ack, request.window);
       stale_block[p] = 1'b0;
       for (int unsigned b = 0; b < AckSackBlocks; b++) begin
         stale_block[p] |= 2'(b) < request.sack_count &&
@@ -79,7 +116,7 @@ package flt_ackgen_pkg;
       moved[p] = departed_ack[p] != request.ack;
     end
     second_newer =
-        ack_fields_ahead(departed_ack[1], departed_window[1], departed_ack[0], departed_window[0]);
+        fields_ahead(departed_ack[1], departed_window[1], departed_ack[0], departed_window[0]);
     pick[1] = same[1] && (over_request[0] ? second_newer : over_request[1]);
     pick[0] = over_request[0] && !pick[1];
 
@@ -108,10 +145,10 @@ package flt_ackgen_pkg;
     logic       [1:0] over;
     for (int unsigned p = 0; p < 2; p++) begin
       over[p] = ts_valid[p] && request.ts_valid && departed_conn[p] == request.conn
-                && ts_later(departed_ts[p], request.ts_val);
+                && after(departed_ts[p], request.ts_val);
     end
     result.raise  = over != '0;
-    result.ts_val = over[1] && (!over[0] || ts_later(departed_ts[1], departed_ts[0])) ? departed_ts[1]
+    result.ts_val = over[1] && (!over[0] || after(departed_ts[1], departed_ts[0])) ? departed_ts[1]
                     : over[0] ? departed_ts[0] : request.ts_val;
     return result;
   endfunction

@@ -188,50 +188,59 @@ module flt_ackgen_queue #(
   end
 
   // ENTRIES
+  // The head and tail are one-hot. A binary head drove every bit of the
+  // 16-way head select and the per-entry terms from a few flops, and its
+  // buffer chains alone took more than a period.
   ack_req_t                 slot_q       [DEPTH];
   logic     [    DEPTH-1:0] used_q;
   logic     [    DEPTH-1:0] superseded_q;
-  logic     [  PtrBits-1:0] head_q;
-  logic     [  PtrBits-1:0] tail_q;
+  logic     [    DEPTH-1:0] head_q;
+  logic     [    DEPTH-1:0] tail_q;
   logic     [CountBits-1:0] count_q;
-  logic     [    DEPTH-1:0] match;
+  logic     [    DEPTH-1:0] match;  // the arrival's connection, head included
+  logic                     head_match;
   logic                     merge;
   logic                     append;
   logic                     pop;
 
-  assign out_valid_o      = used_q[head_q];
-  assign out_req_o        = slot_q[head_q];
-  assign out_superseded_o = superseded_q[head_q];
-  assign pop              = out_valid_o && out_ready_i;
-  assign arrival_ready    = count_q != CountBits'(DEPTH);
-
-  // The head entry leaving in this cycle is not merged into, because its
-  // fields are already on their way to the template read.
   always_comb begin
+    out_valid_o      = 1'b0;
+    out_req_o        = '0;
+    out_superseded_o = 1'b0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      match[i] = used_q[i] && slot_q[i].conn.id == arrival.conn.id && !(pop && head_q == PtrBits'(i));
+      out_valid_o      |= head_q[i] && used_q[i];
+      out_req_o        |= head_q[i] ? slot_q[i] : '0;
+      out_superseded_o |= head_q[i] && superseded_q[i];
     end
   end
 
-  assign merge  = arrival_leave && match != '0;
-  assign append = arrival_leave && match == '0;
+  assign pop           = out_valid_o && out_ready_i;
+  assign arrival_ready = count_q != CountBits'(DEPTH);
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      match[i] = used_q[i] && slot_q[i].conn.id == arrival.conn.id;
+    end
+  end
+
+  // The head entry leaving in this cycle is not merged into, because its
+  // fields are already on their way to the template read. The arrival is
+  // appended behind it instead.
+  assign head_match = (match & head_q) != '0;
+  assign merge      = arrival_leave && match != '0 && !(head_match && pop);
+  assign append     = arrival_leave && (match == '0 || head_match && pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q      <= '0;
-      head_q      <= '0;
-      tail_q      <= '0;
+      head_q      <= DEPTH'(1);
+      tail_q      <= DEPTH'(1);
       count_q     <= '0;
       coalesced_o <= 1'b0;
     end else begin
-      if (pop) begin
-        used_q[head_q] <= 1'b0;
-        head_q <= head_q + 1'b1;
-      end
-      if (append) begin
-        used_q[tail_q] <= 1'b1;
-        tail_q <= tail_q + 1'b1;
-      end
+      used_q <= used_q & ~(pop ? head_q : '0) | (append ? tail_q : '0);
+      if (pop) head_q <= {head_q[DEPTH-2:0], head_q[DEPTH-1]};
+      if (append) tail_q <= {tail_q[DEPTH-2:0], tail_q[DEPTH-1]};
       count_q     <= count_q + CountBits'(append) - CountBits'(pop);
       coalesced_o <= merge;
     end
@@ -247,23 +256,26 @@ module flt_ackgen_queue #(
 
   // A dropped arrival carries nothing that the waiting request of its
   // connection lacks, so it counts as merged and leaves that request as it is.
+  // Each entry's write enable takes the late pop in its last gate.
   always_comb begin
     arrival_passed = passed(arrival);
     arrival_drop   = waiting_drop_q[0] || arrival_passed.drop;
     for (int unsigned i = 0; i < DEPTH; i++) begin
       slot_passed[i] = passed(slot_q[i]);
-      written[i] = merge && match[i] && !arrival_drop || append && tail_q == PtrBits'(i);
+      written[i] = arrival_leave && (match[i] && !arrival_drop && !(head_q[i] && pop)
+                                     || tail_q[i] && (match == '0 || head_match && pop));
     end
   end
 
-  // The head leaving in this cycle has already been issued or dropped.
+  // An entry that leaves in this cycle still follows the departures, which
+  // is harmless because it is free from the next cycle on.
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (written[i]) begin
         slot_q[i]        <= ts_follow(arrival);
         slot_q[i].ack    <= arrival_passed.ack;
         slot_q[i].window <= arrival_passed.window;
-      end else if (used_q[i] && !(pop && head_q == PtrBits'(i))) begin
+      end else if (used_q[i]) begin
         slot_q[i].ts_val <= ts_follow(slot_q[i]).ts_val;
         if (slot_passed[i].raise) begin
           slot_q[i].ack    <= slot_passed[i].ack;
@@ -279,8 +291,7 @@ module flt_ackgen_queue #(
     end else begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
         if (written[i]) superseded_q[i] <= arrival_drop;
-        else if (used_q[i] && !(pop && head_q == PtrBits'(i)) && slot_passed[i].drop)
-          superseded_q[i] <= 1'b1;
+        else if (used_q[i] && slot_passed[i].drop) superseded_q[i] <= 1'b1;
       end
     end
   end
@@ -294,6 +305,9 @@ module flt_ackgen_queue #(
   one_entry_per_connection :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arrival_leave |-> $onehot0(match));
 
+  pointers_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(head_q) && $onehot(tail_q));
+
   count_matches_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == CountBits'($countones(
       used_q
@@ -304,6 +318,6 @@ module flt_ackgen_queue #(
     in_take |-> waiting_count_q - InCountBits'(arrival_leave) < InCountBits'(InDepth));
 
   entries_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q != '0 |-> used_q[head_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q != '0 |-> (used_q & head_q) != '0);
 
 endmodule

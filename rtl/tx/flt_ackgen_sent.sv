@@ -56,7 +56,7 @@ module flt_ackgen_sent #(
   sent_t latest;
 
   assign latest_valid = departed_valid_i != '0;
-  assign latest_path = departed_valid_i[1] && (!departed_valid_i[0] || ack_fields_ahead(
+  assign latest_path = departed_valid_i[1] && (!departed_valid_i[0] || flt_ackgen_pkg::fields_ahead(
       departed_ack_i[1], departed_window_i[1], departed_ack_i[0], departed_window_i[0]
   ));
   assign latest_addr = departed_conn_i[departed_valid_i[0] ? 0 : 1].id[AddrBits-1:0];

@@ -403,9 +403,9 @@ from r+2. In the frame queue the compare and the change take a cycle each,
 so a queued frame holds the new values from r+3 and the checksum for them
 from r+5. A record that arrives in r+1 is compared in r+2 with the frame as
 it was before the change for the record of r, which gives the same outcome,
-because the records of one connection never go back. A request or frame that moves from one stage to
-the next in r+1 is compared on its way, as in every other cycle, so no move
-between stages misses a record.
+because the records of one connection never go back. A request or frame
+that moves from one stage to the next in r+1 is compared on its way, as in
+every other cycle, so no move between stages misses a record.
 
 The first beat of the frame at the head of the frame queue does not go into
 the output register in r or r+1 while the record is of its connection,

@@ -505,7 +505,7 @@ module flt_ackgen #(
 
   typedef logic [SlotBits-1:0] slot_count_t;
 
-  // The TSval as built is read only before the queue
+  // The TSval as built is not needed once the builder has taken it out
   // verilator lint_off UNUSEDSIGNAL
   track_t                    queued_q      [FrameDepth];
   // verilator lint_on UNUSEDSIGNAL

@@ -150,7 +150,8 @@ source keeps valid and data stable until the transfer.
    * - ``superseded_o``
      - out
      - logic
-     - one-cycle pulse per request or frame dropped behind a data segment
+     - one-cycle pulse per request or frame dropped behind a data segment;
+       the pulses of drops in one cycle come on consecutive cycles
    * - ``ts_sent_valid_o``, ``ts_sent_conn_o``, ``ts_sent_val_o``,
        ``ts_sent_sum_o``
      - out
@@ -657,11 +658,13 @@ Assertions
 The unit asserts that requests and template reads stay stable while they wait,
 that the output beat stays stable while stalled, that no frame has a gap,
 that ``first`` and ``last`` frame every frame with full beats in between, that
-the frame queue never overflows, that the credit count stays in range, that
+the frame queue never overflows, that the credit count and the count of owed
+``superseded_o`` pulses stay in range, that
 only one user wins the read port, that connection numbers are in range, that
 templates have at most two tags, and that no ready or valid is high in reset.
-The queue asserts at most one entry per connection, a count that matches
-its entries and no request taken into a full input register. The table of
+The queue asserts at most one entry per connection, one-hot head and tail
+pointers, a count that matches its entries and no request taken into a full
+input register. The table of
 values sent asserts that departures in one cycle are of one connection and
 that its registered records are those that arrived a cycle before.
 

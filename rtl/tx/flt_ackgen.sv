@@ -640,13 +640,26 @@ module flt_ackgen #(
       .drained_o(drained_o)
   );
 
+  // EVENTS
+  // A queue head and a queued frame can be dropped in one cycle, and the
+  // second pulse then follows a cycle later. The count covers every request
+  // the unit can hold.
+  localparam int unsigned OwedBits = 5;
+
+  logic [OwedBits-1:0] drops_owed_q;
+  logic [OwedBits-1:0] drops_owed;
+
+  assign drops_owed = drops_owed_q + OwedBits'(head_drop) + OwedBits'(front_drop);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sent_o       <= 1'b0;
       superseded_o <= 1'b0;
+      drops_owed_q <= '0;
     end else begin
       sent_o       <= out_valid_o && out_ready_i && out_beat_o.first;
-      superseded_o <= head_drop || front_drop;
+      superseded_o <= drops_owed != '0;
+      drops_owed_q <= drops_owed - OwedBits'(drops_owed != '0);
     end
   end
 
@@ -705,6 +718,9 @@ module flt_ackgen #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     queued_tail_q - queued_head_q == track_ptr_t'(frame_count)
     && frame_count <= CreditBits'(FrameDepth));
+
+  drops_owed_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drops_owed_q < OwedBits'(2 ** OwedBits - 2));
 
   credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= CreditBits'(FrameDepth));

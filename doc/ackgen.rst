@@ -150,7 +150,8 @@ source keeps valid and data stable until the transfer.
    * - ``superseded_o``
      - out
      - logic
-     - one-cycle pulse per request or frame dropped behind a data segment
+     - one-cycle pulse per request or frame dropped behind a data segment;
+       the pulses of drops in one cycle come on consecutive cycles
    * - ``ts_sent_valid_o``, ``ts_sent_conn_o``, ``ts_sent_val_o``,
        ``ts_sent_sum_o``
      - out
@@ -379,27 +380,50 @@ TSval is below the segment's (signed difference modulo 2^32) takes the
 segment's TSval, whatever the ACK fields do, because the peer would drop a
 segment with a lower TSval than one it has seen (RFC 7323 section 5.3). The
 later of two segments is used. A frame already built takes the new TSval
-like new ACK fields. Its queued sum leaves out the TSval it was built with,
-its checksum becomes ~(sum + ACK part + TSval sum) a cycle later, and the
-TSval is written over beats 1 and 2 with the ACK fields.
+like new ACK fields, and the TSval is written over beats 1 and 2 with them.
 
 The same rule follows a request after its issue, up to the cycle in which
 its first beat goes into the output register. The head is compared in the
 cycle it is issued, then the request on its way to the frame builder, the
 three builder stages and every frame in the frame queue. A request passed
 before the builder takes it is built with the new values. A built frame
-keeps the request's ACK fields beside it with the builder's TCP sum without
-the ACK number and window. When it is passed, it takes the segment's values,
-its checksum becomes ~(sum + ``departed_part_i``) one cycle later (RFC 1624),
-and its first beat waits for that cycle. The ACK number, window and checksum
-are written over beats 1 and 2 as they leave. A dropped frame leaves the
-queue without a beat, frees its credit and pulses ``superseded_o``.
+keeps the request's ACK fields and TSval beside it, with the builder's TCP
+sum without the ACK number, window and TSval. When it is passed, it takes
+the segment's values and its checksum becomes ~(sum + ``departed_part_i`` +
+TSval sum) (RFC 1624), the TSval sum only with timestamps. The checksum
+takes two cycles, a plain sum and then the fold, and the first beat waits
+for both. The ACK number, window, TSval and checksum are written over beats
+1 and 2 as they leave. A dropped frame leaves the queue without a beat,
+frees its credit and pulses ``superseded_o``.
+
+The departure records are registered at the unit's inputs before any of
+these comparisons, so a record that arrives in cycle r is compared with the
+input register, the queue, the issued requests and the frame queue in r+1.
+A request ahead of the frame queue that it changes holds the new values
+from r+2. In the frame queue the compare and the change take a cycle each,
+so a queued frame holds the new values from r+3 and the checksum for them
+from r+5. A record that arrives in r+1 is compared in r+2 with the frame as
+it was before the change for the record of r, which gives the same outcome,
+because the records of one connection never go back. A request or frame
+that moves from one stage to the next in r+1 is compared on its way, as in
+every other cycle, so no move between stages misses a record.
+
+The first beat of the frame at the head of the frame queue does not go into
+the output register in r or r+1 while the record is of its connection,
+whatever its values, and not in r+2 when the compare found the frame
+passed. In r and r+1 only the connection numbers are compared. We hold the
+first beat for these cycles rather than compare the values at the port or
+in the registers, which would put the input delay or two carry chains in
+front of the output and the whole frame queue.
 
 A frame whose first beat is in the output register is at the head of the
 ACK class, which the egress serves before data, so no data segment of its
 port can start before it. Only a segment whose first beat is taken in the
 cycle the frame's first beat enters the output register can still leave
-ahead of it with newer values.
+ahead of it with newer values. Put in terms of the records, a frame whose
+first beat is first valid on ``out_valid_o`` in a cycle after the record's
+carries the record's values or is dropped, and one valid in or before that
+cycle keeps its own, however long the output then holds it.
 
 Values already sent
 -------------------
@@ -413,7 +437,7 @@ above as if that segment had left while it waited. A request that placement
 forms after a segment left is never older than the segment, so the rule
 leaves it alone.
 
-The values are written blindly on every departure, because the ACK fields of
+The values are written blindly on every registered departure, because the ACK fields of
 the data segments of one connection never go back when they leave (the
 segmentation note, section Order with pure ACKs). Both paths can report in
 one cycle only for the same connection, since the egress takes one beat per
@@ -422,23 +446,31 @@ one cycle is an assertion failure.
 
 A request taken in cycle t is answered in cycle t+1 as follows, so that no
 departure falls between the table and the comparisons that follow the
-request.
+request. The cycles are those in which the record is at ``departed_valid_i``.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - departure of the connection
+   * - record of the connection
      - seen by the request through
-   * - before cycle t
+   * - before cycle t-1
      - the RAM word read in cycle t
+   * - in cycle t-1
+     - a register beside the RAM, because the record is written in cycle t
+       and the RAM returns the old word for a read of the address being
+       written
    * - in cycle t
-     - a register beside the RAM, because the RAM returns the old word for a
-       read of the address being written
-   * - in cycle t+1
-     - the answer itself, which takes the departure directly
-   * - from cycle t+2 on
-     - the comparison of every waiting request with each departure
+     - the answer itself, which is then the registered record of both paths,
+       chosen by a flop that compares the record's connection with the
+       request's in cycle t
+   * - from cycle t+1 on
+     - the comparison of every waiting request with each registered record
+
+The answer is given to the newest request as a pair of records, in the
+form of the two departures, so the request makes one compare in depth as in
+any other cycle. Only the registered records of the answer cycle use both
+halves of the pair.
 
 A known bit per connection says that the values are valid. Reset clears every
 bit, and a template write clears the bit of its connection, after a
@@ -529,6 +561,18 @@ the queue in t-1 and can be issued as the queue head in t.
 No stage has more than one carry-propagate add. The widest sum is 48 words of
 16 bits, below 2^22, so 24 bits never overflow and the fold needs only one
 16-bit add.
+
+The flow maps a subtract to a ripple carry chain, about 1.4 ns for 32 bits at
+the slow corner, and a follow of the departures makes such compares for every
+waiting request in one cycle. The serial-order, window and TSval compares of
+``flt_ackgen_pkg`` are therefore built from 4-bit compares joined by a tree,
+and the one's-complement add of the ACK fields in the issue path takes its
+carries from a prefix tree with the end-around carry fed back into every bit.
+The head and tail of the request queue are one-hot, so each entry's select
+and write enable come from a flop of its own. An entry that leaves still
+follows the departures in that cycle, which is harmless because it is free
+afterwards, so the issue decision, which comes late from ``order_hold_i``,
+gates only the merge into the head and the append.
 
 .. list-table:: Latency with an idle unit and ``out_ready_i`` high
    :header-rows: 1
@@ -622,12 +666,15 @@ Assertions
 The unit asserts that requests and template reads stay stable while they wait,
 that the output beat stays stable while stalled, that no frame has a gap,
 that ``first`` and ``last`` frame every frame with full beats in between, that
-the frame queue never overflows, that the credit count stays in range, that
+the frame queue never overflows, that the credit count and the count of owed
+``superseded_o`` pulses stay in range, that
 only one user wins the read port, that connection numbers are in range, that
 templates have at most two tags, and that no ready or valid is high in reset.
-The queue asserts at most one entry per connection, a count that matches
-its entries and no request taken into a full input register. The table of
-values sent asserts that departures in one cycle are of one connection.
+The queue asserts at most one entry per connection, one-hot head and tail
+pointers, a count that matches its entries and no request taken into a full
+input register. The table of
+values sent asserts that departures in one cycle are of one connection and
+that its registered records are those that arrived a cycle before.
 
 Verification
 ------------
@@ -714,6 +761,16 @@ and its cycle with the read cycle plus two.
      - the immediate one leaves with the record's ACK number and window, the
        other two are dropped with one ``superseded_o`` pulse each, and the
        last three requests leave unchanged
+   * - hand-over
+     - output always ready, a departure record of a request's connection from
+       4 cycles before to 19 cycles after the request is taken, for the three
+       kinds of the in-flight case and for a record with the request's ACK
+       fields and a later TSval
+     - a frame whose first beat is valid (and taken) after the record's cycle
+       carries the record's ACK number, window and TSval, or is missing with one
+       ``superseded_o`` pulse for the two kinds that are dropped; a frame
+       taken earlier keeps the request's values; both outcomes occur for
+       every kind
    * - TSval passed
      - a held request with timestamps, then a departure record of its
        connection with the same ACK fields and a later TSval, from 3 cycles

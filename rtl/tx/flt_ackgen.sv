@@ -268,7 +268,6 @@ module flt_ackgen #(
     logic                        raised;    // fields changed after the frame was built
     logic [15:0]                 part;      // ACK number and window summed
     logic                        ts_on;     // from the template
-    logic [31:0]                 ts_built;  // TSval in the frame as built
   } track_t;
 
   function automatic track_t follow(track_t track);
@@ -298,7 +297,6 @@ module flt_ackgen #(
     track.fields   = flt_ackgen_pkg::fields_of(request);
     track.drop     = drop;
     track.part     = add_fold(add_fold(request.ack[31:16], request.ack[15:0]), request.window);
-    track.ts_built = request.ts_val;
     return track;
   endfunction
 
@@ -505,10 +503,7 @@ module flt_ackgen #(
 
   typedef logic [SlotBits-1:0] slot_count_t;
 
-  // The TSval as built is not needed once the builder has taken it out
-  // verilator lint_off UNUSEDSIGNAL
   track_t                    queued_q      [FrameDepth];
-  // verilator lint_on UNUSEDSIGNAL
   hit_t                      queued_hit_q  [FrameDepth];
   logic        [       15:0] queued_base_q [FrameDepth];
   logic        [        5:0] queued_tcp_q  [FrameDepth];

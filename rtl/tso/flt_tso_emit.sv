@@ -232,8 +232,27 @@ module flt_tso_emit #(
       .trimmed_sum_o(front_sum)
   );
 
+  // LOOKUP CONNECTION
+  // The lookup's connection is selected by a one-hot copy of the decision
+  // slot. The binary slot drives every field of the head, and its buffer tree
+  // would otherwise lie on the path to the lookup port.
+  logic [SegSlots-1:0] lookup_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lookup_slot_q <= SegSlots'(1);
+    else if (decide) lookup_slot_q <= {lookup_slot_q[SegSlots-2:0], lookup_slot_q[SegSlots-1]};
+  end
+
+  always_comb begin
+    logic [$bits(conn_ref_t)-1:0] conn;
+    conn = '0;
+    for (int unsigned s = 0; s < SegSlots; s++) begin
+      conn |= seg_i[s].conn & {$bits(conn_ref_t){lookup_slot_q[s]}};
+    end
+    ack_lookup_o = conn_ref_t'(conn);
+  end
+
   assign ack_lookup_valid_o = launch;
-  assign ack_lookup_o       = head.conn;
 
   // P1: LENGTHS, IP ID, PAYLOAD SUM
   logic            p1_valid_q;
@@ -1012,6 +1031,9 @@ module flt_tso_emit #(
   ack_answer_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     p3_valid_q |-> ack_answer_valid_i && ack_answer_i.conn == p3_seg_q.conn);
+
+  lookup_slot_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_slot_q == SegSlots'(1) << prep_slot_q);
 
   ack_answer_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_answer_valid_i |-> p3_valid_q);

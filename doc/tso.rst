@@ -511,14 +511,16 @@ Each segment's fields are then patched by RFC 1624 eqn. 3,
 ``HC' = ~(~HC + ~m + m')``. The template value m of every patched field is
 zero, and ~0 is negative zero, so each update adds only m'. The TCP sum adds
 the template sum, both halves of the sequence number, the TCP length, the
-folded payload sum and 0x0008 for PSH, six terms, and one cycle later both
-halves of the ACK number and the window, nine terms in all that fit in 20
-bits. The
-IPv4 sum adds the template sum, the ID and the total length. Each is folded
-once, with the end-around carry selected rather than added, and inverted. The
-result is the same as a full recomputation, including the representation of
-zero: a fold of a nonzero sum gives 0x0001 to 0xFFFF, so the checksum field
-is never 0xFFFF.
+folded payload sum and 0x0008 for PSH, six terms, and is folded with the
+grant's TSval taken out. Both halves of the ACK number and the window are
+summed and folded apart, and so is the TSval, because either can still change
+(see `Order between the paths`_ and `TSval order`_). The TCP checksum is
+formed from the three folded sums when the first beat is taken. The IPv4 sum
+adds the template sum, the ID and the total length, and is folded once. Every
+fold selects the end-around carry rather than adding it. The result is the
+same as a full recomputation, including the representation of zero: a fold
+of a nonzero sum gives 0x0001 to 0xFFFF, so the checksum field is never
+0xFFFF.
 
 .. list-table:: Per-segment pipeline in ``flt_tso_emit``
    :header-rows: 1
@@ -535,12 +537,12 @@ is never 0xFFFF.
      - carry-save reduction and one add for the TCP sum, ID added to the IPv4
        sum, IP length
    * - d+3
-     - placement's answer, ACK number and window chosen and added to the TCP
-       sum
+     - placement's answer, ACK number and window chosen and summed, TCP sum
+       folded without the grant's TSval, TSval answer registered
    * - d+4
-     - TCP fold, IP length added to the IPv4 sum
+     - TSval chosen, IP length added to the IPv4 sum
    * - d+5
-     - IPv4 fold, fields inserted into the header
+     - IPv4 fold, fields inserted into the header, record written
    * - d+6
      - header in the prepared register, frame may start
 
@@ -622,17 +624,19 @@ for its first beat with older values of that connection takes them over.
 The header of such a frame is already in the output queue, so its ACK
 number, window and TCP checksum are written over beats 1 and 2 as they leave,
 which hold those fields in every header layout. Each record keeps the folded
-TCP sum without the two ACK fields and the folded sum of the fields
-themselves, and a record that takes new values gets the checksum
-~(base + part) by one end-around add (RFC 1624). The return to placement
-keeps the answer's own ACK number and tag.
+sum of the two ACK fields, and the checksum ~(base + part) is formed by one
+end-around add (RFC 1624) when the first beat is taken. The return to
+placement keeps the answer's own ACK number and tag.
 
-A departure reaches the other path's records one cycle after the first beat
-was taken. The egress is still taking beats of that frame in that cycle, so
-no first beat of the other path can be taken before the records have the new
-values. A record is compared only from the moment it is written, six cycles
-after its decision, which is enough because the departing frame read its
-values from placement at least six cycles before it left.
+A path reports a departure on its ``departed_`` outputs one cycle after the
+first beat was taken, and the other path registers the report on entry, to
+keep its compares and sums behind a flop. The report is therefore seen two
+cycles after the first beat, which is the earliest cycle in which the egress
+can take the first beat of a two-beat frame's successor. The records take the
+report at the end of that cycle, and a first beat taken in it takes the
+report's ACK number, window and checksum directly. A record is compared from
+the cycle after it is written, which is enough because the departing frame
+read its values from placement at least six cycles before it left.
 
 Records written in the same path are in decision order, and placement's
 answers never go back, so a path does not compare its own departures.
@@ -662,17 +666,23 @@ placement, three cycles later. Like the table of values sent in the ACK
 generator, it keeps the departure of the read cycle beside the RAM word and
 takes in the departures of the next two cycles, and a known bit per
 connection, cleared by a context write, and the stored generation decide
-whether the word is used. From the answer on, the segment compares its TSval
-with every departure of the other path or of a pure ACK until its first
-beat, in the decision stages and then in its record.
+whether the word is used. The departures reach the path registered, one
+cycle late as above, so from the answer stage on the segment compares its
+TSval with every departure of the other path or of a pure ACK from the cycle
+before the answer until its first beat, in the decision stages and then in
+its record. The answer itself is registered, and the stage after it compares
+the grant's TSval, the answer and the departure pairwise.
+
+A frame with timestamps has at least three beats, so a TSval departure is in
+the records before the next first beat can be taken, and the first beat
+takes the record's TSval as it stands (an assertion checks this).
 
 The template sum includes the grant's TSval, so the decision takes it out
 (RFC 1624) and keeps the record's base without the ACK fields and TSval. A
-record then holds the folded sum of its ACK fields and of its TSval, and a
-raise of either gives the checksum ~(base + part + TSval sum) in the same
-cycle. The TSval is written over beats 1 and 2 as the frame leaves, with the
-ACK fields. A segment whose TSval is not raised keeps the checksum of the
-decision.
+record holds the folded sum of its ACK fields and the folded sum of its base
+and TSval, and a raise of the TSval makes the second sum again. The checksum
+~(base and TSval + part) is formed when the first beat is taken. The TSval is
+written over beats 1 and 2 as the frame leaves, with the ACK fields.
 
 The table is an ``flt_ram_1r1w`` of ``CFG.conn_count`` words of 36 bits
 (generation, TSval) with the known bits in flops.

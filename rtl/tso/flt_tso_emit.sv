@@ -117,8 +117,38 @@ module flt_tso_emit #(
     return ~fold(AccBits'(base) + AccBits'(part) + AccBits'(ts_sum));
   endfunction
 
+  // DEPARTURE REPORTS
+  // Reports of the other path and of pure ACKs are registered on entry,
+  // because the compares and sums behind them do not fit after the input
+  // delay. Every stage and record takes in the report of the cycle before.
+  logic                 passed_valid_q;
+  conn_ref_t            passed_conn_q;
+  seq_t                 passed_ack_q;
+  logic          [15:0] passed_window_q;
+  logic          [15:0] passed_part_q;
+  logic                 passed_ts_valid_q;
+  tso_ts_sent_t         passed_ts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_valid_q    <= 1'b0;
+      passed_ts_valid_q <= 1'b0;
+    end else begin
+      passed_valid_q    <= passed_valid_i;
+      passed_ts_valid_q <= passed_ts_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    passed_conn_q   <= passed_conn_i;
+    passed_ack_q    <= passed_ack_i;
+    passed_window_q <= passed_window_i;
+    passed_part_q   <= passed_part_i;
+    passed_ts_q     <= passed_ts_i;
+  end
+
   function automatic logic ts_passes(conn_ref_t conn, logic ts_on, logic [31:0] ts_val);
-    return passed_ts_valid_i && ts_on && passed_ts_i.conn == conn && ts_later(passed_ts_i.ts_val, ts_val);
+    return passed_ts_valid_q && ts_on && passed_ts_q.conn == conn && ts_later(passed_ts_q.ts_val, ts_val);
   endfunction
 
   // Stores a network-order field at a byte offset of a wire-order header
@@ -349,62 +379,31 @@ module flt_tso_emit #(
   // Placement answers three cycles after the decision. Its values are
   // patched like the other fields, and the grant's are kept when it does
   // not answer for the generation, or has no window for it yet.
-  logic               answer_used;
-  seq_t               answer_ack;
-  logic [       15:0] answer_window;
-  logic [AccBits-1:0] ack_terms_sum;
-  logic [AccBits-1:0] ack_terms_carry;
+  logic        answer_used;
+  seq_t        answer_ack;
+  logic [15:0] answer_window;
 
   assign answer_used   = ack_answer_valid_i && ack_answer_i.match;
   assign answer_ack    = answer_used ? ack_answer_i.ack : p3_hdr_q.ack;
   assign answer_window = answer_used && ack_answer_i.known ? ack_answer_i.window : p3_hdr_q.window;
 
-  always_comb begin
-    logic [AccBits-1:0] terms[4];
-    logic [AccBits-1:0] a;
-    logic [AccBits-1:0] b;
-    terms[0] = p3_tcp_acc_q;
-    terms[1] = AccBits'(answer_ack[31:16]);
-    terms[2] = AccBits'(answer_ack[15:0]);
-    terms[3] = AccBits'(answer_window);
-    a = terms[0] ^ terms[1] ^ terms[2];
-    b = ((terms[0] & terms[1]) | (terms[0] & terms[2]) | (terms[1] & terms[2])) << 1;
-    ack_terms_sum = a ^ b ^ terms[3];
-    ack_terms_carry = ((a & b) | (a & terms[3]) | (b & terms[3])) << 1;
-  end
-
   // The TSval of the grant is raised to the newest one sent on the
-  // connection, by the table's answer or by a frame of the other path or a
-  // pure ACK whose first beat is taken in this cycle. Each later stage takes
-  // in the departures of its own cycle.
+  // connection, by the table's answer and by the reported first beats of
+  // frames of the other path and of pure ACKs. The answer is registered and
+  // compared in the next stage.
   logic        p3_ts_on;
-  logic [31:0] p3_ts;
+  logic        p3_passed;
   logic [31:0] p3_ts_out;  // the grant's TSval taken out of the sum (RFC 1624)
 
   assign p3_ts_out = ~p3_hdr_q.ts_val;
 
   assign p3_ts_on = p3_hdr_q.tcp_bytes == 6'd32;
-
-  always_comb begin
-    logic answer_over;
-    logic passed_over;
-    answer_over = p3_ts_on && ts_answer_i.known && ts_later(ts_answer_i.ts_val, p3_hdr_q.ts_val);
-    passed_over = ts_passes(p3_seg_q.conn, p3_ts_on, p3_hdr_q.ts_val);
-    p3_ts = p3_hdr_q.ts_val;
-    if (answer_over && passed_over) begin
-      p3_ts = ts_later(passed_ts_i.ts_val, ts_answer_i.ts_val) ? passed_ts_i.ts_val : ts_answer_i.ts_val;
-    end else if (answer_over) begin
-      p3_ts = ts_answer_i.ts_val;
-    end else if (passed_over) begin
-      p3_ts = passed_ts_i.ts_val;
-    end
-  end
+  assign p3_passed = ts_passes(p3_seg_q.conn, p3_ts_on, p3_hdr_q.ts_val);
 
   logic                   p3a_valid_q;
   tso_hdr_t               p3a_hdr_q;
   tso_seg_t               p3a_seg_q;
   slot_t                  p3a_slot_q;
-  logic     [AccBits-1:0] p3a_tcp_acc_q;
   logic     [       17:0] p3a_ip_acc_q;
   logic     [       15:0] p3a_ip_len_q;
   logic     [       15:0] p3a_ip_id_q;
@@ -417,13 +416,15 @@ module flt_tso_emit #(
   logic     [AccBits-1:0] p3a_part_q;
   logic                   p3a_ts_on_q;
   logic     [       31:0] p3a_ts_q;
+  logic                   p3a_answer_known_q;  // the table's TSval applies
+  logic     [       31:0] p3a_answer_ts_q;
+  logic     [       15:0] p3a_answer_sum_q;
 
   always_ff @(posedge clk_i) begin
     if (p3_valid_q) begin
       p3a_hdr_q     <= p3_hdr_q;
       p3a_seg_q     <= p3_seg_q;
       p3a_slot_q    <= p3_slot_q;
-      p3a_tcp_acc_q <= ack_terms_sum + ack_terms_carry;
       p3a_ip_acc_q  <= p3_ip_acc_q;
       p3a_ip_len_q  <= p3_ip_len_q;
       p3a_ip_id_q   <= p3_ip_id_q;
@@ -435,7 +436,10 @@ module flt_tso_emit #(
       p3a_base_q    <= fold(p3_tcp_acc_q + (p3_ts_on ? AccBits'(p3_ts_out[31:16])
                                                        + AccBits'(p3_ts_out[15:0]) : '0));
       p3a_ts_on_q   <= p3_ts_on;
-      p3a_ts_q      <= p3_ts;
+      p3a_ts_q      <= p3_passed ? passed_ts_q.ts_val : p3_hdr_q.ts_val;
+      p3a_answer_known_q <= p3_ts_on && ts_answer_i.known;
+      p3a_answer_ts_q    <= ts_answer_i.ts_val;
+      p3a_answer_sum_q   <= fold(AccBits'(ts_answer_i.ts_val[31:16]) + AccBits'(ts_answer_i.ts_val[15:0]));
       p3a_part_q    <= AccBits'(answer_ack[31:16]) + AccBits'(answer_ack[15:0])
                        + AccBits'(answer_window);
     end
@@ -449,7 +453,6 @@ module flt_tso_emit #(
   tso_seg_t               p4_seg_q;
   // verilator lint_on UNUSEDSIGNAL
   slot_t                  p4_slot_q;
-  logic     [       15:0] p4_tcp_csum_q;
   logic     [AccBits-1:0] p4_ip_acc_q;
   logic     [       15:0] p4_ip_len_q;
   logic     [       15:0] p4_ip_id_q;
@@ -463,22 +466,29 @@ module flt_tso_emit #(
   logic                   p4_ts_on_q;
   logic     [       31:0] p4_ts_q;
   logic     [       15:0] p4_ts_sum_q;
-  logic                   p4_raised_q;  // TSval above the grant's, so the checksum is made again
-  logic                   p3a_passed;
+  logic                   p3a_take_passed;
+  logic                   p3a_take_answer;
 
-  assign p3a_passed = ts_passes(p3a_seg_q.conn, p3a_ts_on_q, p3a_ts_q);
+  // The three TSvals are compared pairwise at once
+  always_comb begin
+    logic answer_over;
+    logic passed_over;
+    answer_over = p3a_answer_known_q && ts_later(p3a_answer_ts_q, p3a_ts_q);
+    passed_over = ts_passes(p3a_seg_q.conn, p3a_ts_on_q, p3a_ts_q);
+    p3a_take_passed = passed_over && (!answer_over || ts_later(passed_ts_q.ts_val, p3a_answer_ts_q));
+    p3a_take_answer = answer_over && !p3a_take_passed;
+  end
 
   always_ff @(posedge clk_i) begin
     if (p3a_valid_q) begin
       p4_ts_on_q    <= p3a_ts_on_q;
-      p4_ts_q       <= p3a_passed ? passed_ts_i.ts_val : p3a_ts_q;
-      p4_ts_sum_q   <= !p3a_ts_on_q ? '0 : p3a_passed ? passed_ts_i.ts_sum
+      p4_ts_q       <= p3a_take_passed ? passed_ts_q.ts_val : p3a_take_answer ? p3a_answer_ts_q : p3a_ts_q;
+      p4_ts_sum_q   <= !p3a_ts_on_q ? '0 : p3a_take_passed ? passed_ts_q.ts_sum
+                       : p3a_take_answer ? p3a_answer_sum_q
                        : fold(AccBits'(p3a_ts_q[31:16]) + AccBits'(p3a_ts_q[15:0]));
-      p4_raised_q   <= p3a_passed || p3a_ts_q != p3a_hdr_q.ts_val;
       p4_hdr_q      <= p3a_hdr_q;
       p4_seg_q      <= p3a_seg_q;
       p4_slot_q     <= p3a_slot_q;
-      p4_tcp_csum_q <= fold_invert(p3a_tcp_acc_q);
       p4_ip_acc_q   <= AccBits'(p3a_ip_acc_q) + AccBits'(p3a_ip_len_q);
       p4_ip_len_q   <= p3a_ip_len_q;
       p4_ip_id_q    <= p3a_ip_id_q;
@@ -519,7 +529,6 @@ module flt_tso_emit #(
         patched = put16(patched, tcp + 10, p4_ack_q[15:0]);
         patched = put16(patched, tcp + 14, p4_window_q);
         patched[8*(tcp+13)+:8] = p4_seg_q.last ? 8'h18 : 8'h10;
-        patched = put16(patched, tcp + 16, p4_tcp_csum_q);
       end
     end
   end
@@ -597,13 +606,13 @@ module flt_tso_emit #(
     seq_t        ack;     // ACK number and window for the wire
     logic [15:0] window;
     logic [3:0]  tag;
-    logic [15:0] base;    // TCP sum without the ACK number, window and TSval
-    logic [15:0] part;    // ACK number and window summed
+    logic [15:0] base;     // TCP sum without the ACK number, window and TSval
+    logic [15:0] part;     // ACK number and window summed
     logic        ts_on;
     logic [31:0] ts_val;
-    logic [15:0] ts_sum;  // TSval summed
-    logic [15:0] csum;
-    logic [5:0]  tcp;     // TCP header offset
+    logic [15:0] ts_sum;   // TSval summed
+    logic [15:0] base_ts;  // base and TSval summed
+    logic [5:0]  tcp;      // TCP header offset
   } sent_ack_t;
 
   localparam int unsigned SentPtrBits = $clog2(SentDepth);
@@ -640,30 +649,27 @@ module flt_tso_emit #(
   // The egress sends retransmissions first, so a frame of the other path
   // decided later, with newer values, can leave first. A waiting record of
   // the connection then takes those values, and the header is patched on its
-  // way out with the checksum updated by RFC 1624. The report comes a cycle
-  // after the other frame's first beat, while the egress is still taking that
-  // frame, so it reaches the record before this frame's first beat.
+  // way out with the checksum updated by RFC 1624. The report is registered
+  // here two cycles after the other frame's first beat, which is when this
+  // frame's first beat can follow it, so that beat takes the report's ACK
+  // fields directly.
   // A frame of the other path or a pure ACK with a later TSval raises the
-  // record's TSval in the same way.
+  // record's TSval in the same way. Such a frame has at least three beats,
+  // so its report reaches the record before the next first beat.
   logic [SentDepth-1:0] overtaken;
   logic [SentDepth-1:0] ts_overtaken;
   logic [5:0] p4_tcp;
   logic p4_passed;
-  logic [15:0] p4_csum;
+  logic [15:0] p4_ts_sum;
 
   assign p4_tcp = 6'(p4_hdr_q.l3_offset) + (p4_hdr_q.ipv6 ? 6'd40 : 6'd20);
   assign p4_passed = ts_passes(p4_seg_q.conn, p4_ts_on_q, p4_ts_q);
-
-  always_comb begin
-    if (p4_passed) p4_csum = checksum(p4_base_q, p4_part_q, passed_ts_i.ts_sum);
-    else if (p4_raised_q) p4_csum = checksum(p4_base_q, p4_part_q, p4_ts_sum_q);
-    else p4_csum = p4_tcp_csum_q;
-  end
+  assign p4_ts_sum = p4_passed ? passed_ts_q.ts_sum : p4_ts_sum_q;
 
   always_comb begin
     for (int unsigned i = 0; i < SentDepth; i++) begin
-      overtaken[i] = sent_used_q[i] && passed_valid_i && passed_conn_i == sent_q[i].conn
-                     && ack_fields_ahead(passed_ack_i, passed_window_i, sent_q[i].ack,
+      overtaken[i] = sent_used_q[i] && passed_valid_q && passed_conn_q == sent_q[i].conn
+                     && ack_fields_ahead(passed_ack_q, passed_window_q, sent_q[i].ack,
                                          sent_q[i].window);
       ts_overtaken[i] = sent_used_q[i] && ts_passes(sent_q[i].conn, sent_q[i].ts_on, sent_q[i].ts_val);
     end
@@ -682,31 +688,45 @@ module flt_tso_emit #(
             base: p4_base_q,
             part: p4_part_q,
             ts_on: p4_ts_on_q,
-            ts_val: p4_passed ? passed_ts_i.ts_val : p4_ts_q,
-            ts_sum: p4_passed ? passed_ts_i.ts_sum : p4_ts_sum_q,
-            csum: p4_csum,
+            ts_val: p4_passed ? passed_ts_q.ts_val : p4_ts_q,
+            ts_sum: p4_ts_sum,
+            base_ts: fold(AccBits'(p4_base_q) + AccBits'(p4_ts_sum)),
             tcp: p4_tcp
         };
       end else begin
         if (overtaken[i]) begin
-          sent_q[i].ack    <= passed_ack_i;
-          sent_q[i].window <= passed_window_i;
-          sent_q[i].part   <= passed_part_i;
+          sent_q[i].ack    <= passed_ack_q;
+          sent_q[i].window <= passed_window_q;
+          sent_q[i].part   <= passed_part_q;
         end
         if (ts_overtaken[i]) begin
-          sent_q[i].ts_val <= passed_ts_i.ts_val;
-          sent_q[i].ts_sum <= passed_ts_i.ts_sum;
-        end
-        if (overtaken[i] && ts_overtaken[i]) begin
-          sent_q[i].csum <= checksum(sent_q[i].base, passed_part_i, passed_ts_i.ts_sum);
-        end else if (overtaken[i]) begin
-          sent_q[i].csum <= checksum(sent_q[i].base, passed_part_i, sent_q[i].ts_sum);
-        end else if (ts_overtaken[i]) begin
-          sent_q[i].csum <= checksum(sent_q[i].base, sent_q[i].part, passed_ts_i.ts_sum);
+          sent_q[i].ts_val  <= passed_ts_q.ts_val;
+          sent_q[i].ts_sum  <= passed_ts_q.ts_sum;
+          sent_q[i].base_ts <= fold(AccBits'(sent_q[i].base) + AccBits'(passed_ts_q.ts_sum));
         end
       end
     end
   end
+
+  // FIELDS OF THE FRAME STARTING
+  // Both checksums are formed ahead of the select, to keep the compare of the
+  // report off the adder.
+  // verilator lint_off UNUSEDSIGNAL
+  sent_ack_t   head_record;  // its TCP sum is used only with the TSval in it
+  // verilator lint_on UNUSEDSIGNAL
+  logic        head_overtaken;
+  seq_t        head_ack;
+  logic [15:0] head_window;
+  logic [15:0] head_part;
+  logic [15:0] head_csum;
+
+  assign head_record    = sent_q[sent_head_q];
+  assign head_overtaken = overtaken[sent_head_q];
+  assign head_ack       = head_overtaken ? passed_ack_q : head_record.ack;
+  assign head_window    = head_overtaken ? passed_window_q : head_record.window;
+  assign head_part      = head_overtaken ? passed_part_q : head_record.part;
+  assign head_csum      = head_overtaken ? checksum(head_record.base_ts, passed_part_q, '0)
+                                         : checksum(head_record.base_ts, head_record.part, '0);
 
   // HEADER PATCH
   // The ACK number, window, checksum and TSval of the record are written over
@@ -730,23 +750,23 @@ module flt_tso_emit #(
       logic [  6:0] shift;
       logic [ 19:0] lanes;
       field = {
-        sent_q[sent_head_q].ts_val[7:0],
-        sent_q[sent_head_q].ts_val[15:8],
-        sent_q[sent_head_q].ts_val[23:16],
-        sent_q[sent_head_q].ts_val[31:24],
+        head_record.ts_val[7:0],
+        head_record.ts_val[15:8],
+        head_record.ts_val[23:16],
+        head_record.ts_val[31:24],
         48'h0,
-        sent_q[sent_head_q].csum[7:0],
-        sent_q[sent_head_q].csum[15:8],
-        sent_q[sent_head_q].window[7:0],
-        sent_q[sent_head_q].window[15:8],
+        head_csum[7:0],
+        head_csum[15:8],
+        head_window[7:0],
+        head_window[15:8],
         16'h0,
-        sent_q[sent_head_q].ack[7:0],
-        sent_q[sent_head_q].ack[15:8],
-        sent_q[sent_head_q].ack[23:16],
-        sent_q[sent_head_q].ack[31:24]
+        head_ack[7:0],
+        head_ack[15:8],
+        head_ack[23:16],
+        head_ack[31:24]
       };
-      lanes = {sent_q[sent_head_q].ts_on ? 4'hf : 4'h0, 6'h0, 10'b11_1100_1111};
-      shift = 7'(sent_q[sent_head_q].tcp) + 7'd8 - 7'(BeatBytes);
+      lanes = {head_record.ts_on ? 4'hf : 4'h0, 6'h0, 10'b11_1100_1111};
+      shift = 7'(head_record.tcp) + 7'd8 - 7'(BeatBytes);
       patch_data_q  <= (2 * BeatBits)'(field) << (8 * shift);
       patch_lanes_q <= (2 * BeatBytes)'(lanes) << shift;
     end
@@ -766,16 +786,16 @@ module flt_tso_emit #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) ack_sent_valid_o <= 1'b0;
-    else ack_sent_valid_o <= first_taken && sent_q[sent_head_q].report;
+    else ack_sent_valid_o <= first_taken && head_record.report;
   end
 
   always_ff @(posedge clk_i) begin
     if (first_taken) begin
       ack_sent_o      <= '0;
-      ack_sent_o.conn <= sent_q[sent_head_q].conn;
-      ack_sent_o.ack  <= sent_q[sent_head_q].answer;
-      ack_sent_o.tag  <= sent_q[sent_head_q].tag;
-      sent_conn_o     <= sent_q[sent_head_q].conn.id;
+      ack_sent_o.conn <= head_record.conn;
+      ack_sent_o.ack  <= head_record.answer;
+      ack_sent_o.tag  <= head_record.tag;
+      sent_conn_o     <= head_record.conn.id;
     end
   end
 
@@ -785,26 +805,22 @@ module flt_tso_emit #(
       departed_ts_valid_o <= 1'b0;
     end else begin
       departed_valid_o    <= first_taken;
-      departed_ts_valid_o <= first_taken && sent_q[sent_head_q].ts_on;
+      departed_ts_valid_o <= first_taken && head_record.ts_on;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (first_taken) begin
-      departed_ts_o <= '{
-          conn: sent_q[sent_head_q].conn,
-          ts_val: sent_q[sent_head_q].ts_val,
-          ts_sum: sent_q[sent_head_q].ts_sum
-      };
+      departed_ts_o <= '{conn: head_record.conn, ts_val: head_record.ts_val, ts_sum: head_record.ts_sum};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (first_taken) begin
-      departed_conn_o   <= sent_q[sent_head_q].conn;
-      departed_ack_o    <= sent_q[sent_head_q].ack;
-      departed_window_o <= sent_q[sent_head_q].window;
-      departed_part_o   <= sent_q[sent_head_q].part;
+      departed_conn_o   <= head_record.conn;
+      departed_ack_o    <= head_ack;
+      departed_window_o <= head_window;
+      departed_part_o   <= head_part;
     end
   end
 
@@ -1045,6 +1061,9 @@ module flt_tso_emit #(
   sent_records_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sent_used_q != '0 |-> sent_used_q[sent_head_q]);
+
+  ts_report_before_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_taken |-> !ts_overtaken[sent_head_q]);
 
   prepared_not_lost :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p4_valid_q |-> !prepared_q);

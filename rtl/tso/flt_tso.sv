@@ -246,8 +246,7 @@ module flt_tso #(
   logic check_paused;
   logic check_resume;
   seq_t intake_resume_q;
-  seq_t resume_value;
-  seq_t resume_gap;
+  logic resume_behind;
   logic resume_behind_q;  // grant starts at or behind the resume sequence
   logic resume_forward_q;
   seq_t resume_forward_data_q;
@@ -278,9 +277,17 @@ module flt_tso #(
 
   assign check_stale  = intake_ctx_q.gen != intake_grant_q.conn.gen || intake_tpl_q.gen != intake_grant_q.conn.gen;
   // Grants queued before the pause start beyond the resume sequence and
-  // stay refused. The first grant at or behind it releases the pause.
-  assign resume_value = resume_hit ? resume_seq_i : intake_resume_q;
-  assign resume_gap = intake_grant_q.seq - resume_value;
+  // stay refused. The first grant at or behind it releases the pause. Both
+  // resume values are compared and the result is chosen, to keep the
+  // forwarding select off the subtract.
+  always_comb begin
+    seq_t forward_gap;
+    seq_t stored_gap;
+    forward_gap   = intake_grant_q.seq - resume_seq_i;
+    stored_gap    = intake_grant_q.seq - intake_resume_q;
+    resume_behind = resume_hit ? forward_gap[31] || forward_gap == '0 : stored_gap[31] || stored_gap == '0;
+  end
+
   assign check_resume = armed_q[intake_grant_q.conn.id[ConnAddrBits-1:0]] && resume_behind_q;
   assign check_paused = paused_q[intake_grant_q.conn.id[ConnAddrBits-1:0]] && !check_resume;
   assign accept = intake_q == IN_CHECK && !check_stale && !check_paused;
@@ -342,7 +349,7 @@ module flt_tso #(
       intake_resume_q <= resume_hit ? resume_seq_i
                          : resume_forward_q ? resume_forward_data_q : resume_data;
     end
-    if (intake_q == IN_TEMPLATE) resume_behind_q <= resume_gap[31] || resume_gap == '0;
+    if (intake_q == IN_TEMPLATE) resume_behind_q <= resume_behind;
     if (head_ready) begin
       una_forward_data_q <= una_i;
       una_read_known_q   <= una_known_q[head.conn.id[ConnAddrBits-1:0]];

@@ -835,10 +835,25 @@ module flt_tso_emit #(
     return order_conn_i == conn && ack_fields_ahead(order_ack_i, order_window_i, ack, window);
   endfunction
 
+  // The answer stage is compared with the answer's values and with the
+  // grant's, and the result is chosen afterwards, to keep the answer's select
+  // off the compare.
+  logic answer_newer;
   logic hold;
 
   always_comb begin
-    hold = p3_valid_q && newer(p3_seg_q.conn, answer_ack, answer_window) ||
+    logic answer_ahead;
+    logic mixed_ahead;
+    logic grant_ahead;
+    answer_ahead = ack_fields_ahead(order_ack_i, order_window_i, ack_answer_i.ack, ack_answer_i.window);
+    mixed_ahead  = ack_fields_ahead(order_ack_i, order_window_i, ack_answer_i.ack, p3_hdr_q.window);
+    grant_ahead  = ack_fields_ahead(order_ack_i, order_window_i, p3_hdr_q.ack, p3_hdr_q.window);
+    answer_newer = order_conn_i == p3_seg_q.conn
+                   && (!answer_used ? grant_ahead : ack_answer_i.known ? answer_ahead : mixed_ahead);
+  end
+
+  always_comb begin
+    hold = p3_valid_q && answer_newer ||
         p3a_valid_q && newer(p3a_seg_q.conn, p3a_ack_q, p3a_window_q) ||
         p4_valid_q && newer(p4_seg_q.conn, p4_ack_q, p4_window_q);
     for (int unsigned i = 0; i < SentDepth; i++) begin

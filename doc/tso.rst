@@ -537,10 +537,10 @@ of a nonzero sum gives 0x0001 to 0xFFFF, so the checksum field is never
      - carry-save reduction and one add for the TCP sum, ID added to the IPv4
        sum, IP length
    * - d+3
-     - placement's answer, ACK number and window chosen and summed, TCP sum
-       folded without the grant's TSval, TSval answer registered
+     - placement's answer, ACK number and window chosen, TCP sum folded
+       without the grant's TSval, TSval answer registered
    * - d+4
-     - TSval chosen, IP length added to the IPv4 sum
+     - TSval chosen, ACK fields summed, IP length added to the IPv4 sum
    * - d+5
      - IPv4 fold, fields inserted into the header, record written
    * - d+6

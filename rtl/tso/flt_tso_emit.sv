@@ -413,12 +413,10 @@ module flt_tso_emit #(
   logic                   p3a_report_q;  // return the ACK sent to placement
   logic     [        3:0] p3a_tag_q;
   logic     [       15:0] p3a_base_q;  // TCP sum without the ACK number, window and TSval
-  logic     [AccBits-1:0] p3a_part_q;
   logic                   p3a_ts_on_q;
   logic     [       31:0] p3a_ts_q;
   logic                   p3a_answer_known_q;  // the table's TSval applies
   logic     [       31:0] p3a_answer_ts_q;
-  logic     [       15:0] p3a_answer_sum_q;
 
   always_ff @(posedge clk_i) begin
     if (p3_valid_q) begin
@@ -439,13 +437,10 @@ module flt_tso_emit #(
       p3a_ts_q      <= p3_passed ? passed_ts_q.ts_val : p3_hdr_q.ts_val;
       p3a_answer_known_q <= p3_ts_on && ts_answer_i.known;
       p3a_answer_ts_q    <= ts_answer_i.ts_val;
-      p3a_answer_sum_q   <= fold(AccBits'(ts_answer_i.ts_val[31:16]) + AccBits'(ts_answer_i.ts_val[15:0]));
-      p3a_part_q    <= AccBits'(answer_ack[31:16]) + AccBits'(answer_ack[15:0])
-                       + AccBits'(answer_window);
     end
   end
 
-  // P4: TCP CHECKSUM AND IP LENGTH UPDATE
+  // P4: TSVAL, SUMS AND IP LENGTH
   logic                   p4_valid_q;
   // The last stage needs only part of the header and segment records
   // verilator lint_off UNUSEDSIGNAL
@@ -484,7 +479,7 @@ module flt_tso_emit #(
       p4_ts_on_q    <= p3a_ts_on_q;
       p4_ts_q       <= p3a_take_passed ? passed_ts_q.ts_val : p3a_take_answer ? p3a_answer_ts_q : p3a_ts_q;
       p4_ts_sum_q   <= !p3a_ts_on_q ? '0 : p3a_take_passed ? passed_ts_q.ts_sum
-                       : p3a_take_answer ? p3a_answer_sum_q
+                       : p3a_take_answer ? fold(AccBits'(p3a_answer_ts_q[31:16]) + AccBits'(p3a_answer_ts_q[15:0]))
                        : fold(AccBits'(p3a_ts_q[31:16]) + AccBits'(p3a_ts_q[15:0]));
       p4_hdr_q      <= p3a_hdr_q;
       p4_seg_q      <= p3a_seg_q;
@@ -498,7 +493,7 @@ module flt_tso_emit #(
       p4_report_q   <= p3a_report_q;
       p4_tag_q      <= p3a_tag_q;
       p4_base_q     <= p3a_base_q;
-      p4_part_q     <= fold(p3a_part_q);
+      p4_part_q     <= fold(AccBits'(p3a_ack_q[31:16]) + AccBits'(p3a_ack_q[15:0]) + AccBits'(p3a_window_q));
     end
   end
 

@@ -826,8 +826,19 @@ module flt_tso_emit #(
   // and a larger window, until every such frame has started. Frames still
   // waiting for their answer are left out because they were decided after
   // any pure ACK at the queue head was released.
+  // The order of flt_pkg::ack_fields_ahead, with the equality taken from the
+  // operands rather than from the difference, which keeps a zero test off the
+  // subtract on this input path.
+  function automatic logic query_ahead(seq_t ack, logic [15:0] window);
+    // verilator lint_off UNUSEDSIGNAL
+    seq_t ahead;  // only its sign is used
+    // verilator lint_on UNUSEDSIGNAL
+    ahead = order_ack_i - ack;
+    return order_ack_i == ack ? order_window_i > window : !ahead[31];
+  endfunction
+
   function automatic logic newer(conn_ref_t conn, seq_t ack, logic [15:0] window);
-    return order_conn_i == conn && ack_fields_ahead(order_ack_i, order_window_i, ack, window);
+    return order_conn_i == conn && query_ahead(ack, window);
   endfunction
 
   // The answer stage is compared with the answer's values and with the
@@ -840,9 +851,9 @@ module flt_tso_emit #(
     logic answer_ahead;
     logic mixed_ahead;
     logic grant_ahead;
-    answer_ahead = ack_fields_ahead(order_ack_i, order_window_i, ack_answer_i.ack, ack_answer_i.window);
-    mixed_ahead  = ack_fields_ahead(order_ack_i, order_window_i, ack_answer_i.ack, p3_hdr_q.window);
-    grant_ahead  = ack_fields_ahead(order_ack_i, order_window_i, p3_hdr_q.ack, p3_hdr_q.window);
+    answer_ahead = query_ahead(ack_answer_i.ack, ack_answer_i.window);
+    mixed_ahead  = query_ahead(ack_answer_i.ack, p3_hdr_q.window);
+    grant_ahead  = query_ahead(p3_hdr_q.ack, p3_hdr_q.window);
     answer_newer = order_conn_i == p3_seg_q.conn
                    && (!answer_used ? grant_ahead : ack_answer_i.known ? answer_ahead : mixed_ahead);
   end

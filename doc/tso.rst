@@ -1361,5 +1361,6 @@ Yosys elaborates ``flt_tso_pair`` (``read_slang``, ``proc``, ``flatten``,
 driven nets, as ``make elab`` does for the top level.
 
 The unit is connected in ``flt_toe`` and runs in the transmit runs of
-``dv/unit/toe``. Not yet run on this unit: synthesis and timing,
-``make pnr``, formal proofs, coverage measurement and the four-port build.
+``dv/unit/toe``. Its synthesis and timing figures are in the synthesis
+note (``make synth-flt_tso-100g``). Not yet run on this unit: ``make pnr``,
+formal proofs, coverage measurement and the four-port build.

@@ -682,7 +682,11 @@ module tb_ackgen_seam #(
         if (coalesced) $display("E coalesced %0d", cycle);
         if (superseded) $display("E superseded %0d", cycle);
         if (query_valid) $display("E head %0d %0d", cycle, conn_index(query_conn.id));
-        for (int p = 0; p < 2; p++) if (departed_valid[p]) $display("E departure %0d %0d", cycle, conn_index(departed_conn[p].id));
+        for (int p = 0; p < 2; p++) begin
+          if (departed_valid[p])
+            $display("E departure %0d %0d %0d %h %h %h", cycle, conn_index(departed_conn[p].id), p, departed_ack[p],
+                     departed_window[p], departed_ts[p]);
+        end
       end
       if (stale) stale_count++;
       if (coalesced) coalesced_count++;
@@ -908,11 +912,20 @@ module tb_ackgen_seam #(
   endfunction
 
   // Until requests, segments and frames are all gone
+  // Until requests, segments and frames are all gone, when every request taken has had its frame or pulse
+  int accounts_offset = 0;
+
   task automatic settle();
     int quiet = 0;
+    int open;
     while (quiet < 16) begin
       @(posedge clk);
       quiet = (plan.size() != 0 || req_valid || out_valid || !all_departed()) ? 0 : quiet + 1;
+    end
+    open = taken_count - frame_count - coalesced_count - superseded_count - accounts_offset;
+    if (open != 0) begin
+      fail($sformatf("%0d request(s) taken since the last quiet point left neither a frame nor a pulse", open));
+      accounts_offset += open;
     end
   endtask
 
@@ -1021,6 +1034,52 @@ module tb_ackgen_seam #(
     ready_low_until = -1;
   endtask
 
+  // Two drops that may fall in one cycle: a held head of conn Y dropped as a frame by a departure gap
+  // cycles after its release, and a delayed request of conn X behind it and n others, dropped while queued
+  task automatic drop_pair_case(int n, int gap);
+    longint start = cycle + 1;
+    longint released = start + 24;
+    ack_req_t b = base_request(0);
+    ack_req_t a = base_request(1);
+    int errors_before = errors;
+
+    base_ack[0] += 32'd1_000_000;
+    base_ack[1] += 32'd1_000_000;
+    b.ack = base_ack[0];
+    b.window = 16'h8000;
+    b.immediate = 1'b0;
+    b.ts_val = ts_clock + ts_offset[0];
+    a.ack = base_ack[1];
+    a.window = 16'h8000;
+    a.immediate = 1'b0;
+    a.ts_val = ts_clock + ts_offset[1];
+
+    add_segment(0, b.ack - 32'd1460, 16'h8000, b.ts_val, start, released - 1, 0, 0);
+    add_segment(0, b.ack + 32'd1460, 16'h8000, b.ts_val, start, released - 1 + gap, 1, 0);
+    add_segment(1, a.ack + 32'd1460, 16'h8000, a.ts_val, start, start + longint'(n) + 7, 0, 0);
+    plan.push_back('{offer: start + 2, req: b});
+    for (int k = 0; k < n; k++) begin
+      ack_req_t z = base_request(2 + k);
+      base_ack[2+k] += 32'd1_000_000;
+      z.ack = base_ack[2+k];
+      z.window = 16'h8000;
+      z.ts_val = ts_clock + ts_offset[2+k];
+      plan.push_back('{offer: start + 3 + k, req: z});
+    end
+    plan.push_back('{offer: start + 3 + n, req: a});
+    settle();
+    if (errors != errors_before)
+      $display("  drop pair case: %0d requests between, departure %0d cycles after the release, started in %0d", n, gap,
+               start);
+  endtask
+
+  task automatic drop_pair_sweep();
+    $display("two drops near one cycle: 0 to 5 requests between, frame dropped 1 to 12 cycles after its release");
+    for (int n = 0; n <= 5; n++) begin
+      for (int gap = 1; gap <= 12; gap++) drop_pair_case(n, gap);
+    end
+  endtask
+
   task automatic seam_sweep();
     int count = 0;
     int sack_conns[$];
@@ -1036,9 +1095,11 @@ module tb_ackgen_seam #(
           int release_after = release_index == 0 ? 2 : release_index == 1 ? 6 : release_index == 2 ? 12 : 20;
           for (int kind = 0; kind < K_COUNT; kind++) begin
             int target;
-            if (kind inside {K_SACK_ABOVE, K_SACK_AT}) target = sack_conns[count % sack_conns.size()];
-            else target = plain_conns[count % plain_conns.size()];
-            seam_case(target, kind_e'(kind), offset, blocker_e'(blocker), release_after, count % 3);
+            // Paths and connections turn more slowly than the kinds, so that every kind meets each of them
+            int turn = count / K_COUNT;
+            if (kind inside {K_SACK_ABOVE, K_SACK_AT}) target = sack_conns[(turn / 3 + kind) % sack_conns.size()];
+            else target = plain_conns[(turn / 3 + kind) % plain_conns.size()];
+            seam_case(target, kind_e'(kind), offset, blocker_e'(blocker), release_after, turn % 3);
             count++;
           end
         end
@@ -1152,6 +1213,7 @@ module tb_ackgen_seam #(
     wait_cycles(History + 1);
 
     seam_sweep();
+    if ($test$plusargs("drop_pairs")) drop_pair_sweep();
     random_phase(20000, 50, 8);
     random_phase(10000, 90, 15);
 

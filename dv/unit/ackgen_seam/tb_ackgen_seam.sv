@@ -21,6 +21,11 @@ module tb_ackgen_seam #(
   // into the output register, and that beat is valid from the next cycle on.
   localparam int DepartLead = 1;
 
+  // With +bound_taken a departure counts when reported at least TakenLead cycles before the frame's first beat
+  // is taken, so a record that arrives while the first beat waits at the output must still reach beats 1 and 2.
+  // Such a departure can only come from a segment taken in the cycle the first beat entered the output register.
+  localparam int TakenLead = 1;
+
   // Stages of a request's life as seen from the ports
   typedef enum int {
     ST_TABLE,    // reported before the request was taken
@@ -30,6 +35,7 @@ module tb_ackgen_seam #(
     ST_ISSUE,    // the last cycle it was the queue head
     ST_BUILD,    // up to four cycles after the issue
     ST_FRAMEQ,   // from then until its first beat enters the output register
+    ST_OUTPUT,   // while its first beat waits at the output
     ST_COUNT
   } stage_e;
 
@@ -41,7 +47,8 @@ module tb_ackgen_seam #(
       ST_QUEUE: return "queue";
       ST_ISSUE: return "issue";
       ST_BUILD: return "build";
-      default: return "frame queue";
+      ST_FRAMEQ: return "frame queue";
+      default: return "output";
     endcase
   endfunction
 
@@ -202,6 +209,7 @@ module tb_ackgen_seam #(
 
   int          errors = 0;
   bit          event_log = 0;  // +event_log prints every port event
+  bit          bound_taken = 0;  // +bound_taken: departures count up to the cycle before the first beat is taken
   bit          split_pairs = 0;  // +split_pairs: the TSval order of a pair is free of its ACK order
   int          show_errors = 40;  // errors printed, +show_errors=N
   int          trace_conn = -1;  // +trace_conn, +trace_from and +trace_to print one connection's events
@@ -509,6 +517,7 @@ module tb_ackgen_seam #(
     if (reported < issue) return ST_QUEUE;
     if (reported == issue) return ST_ISSUE;
     if (reported <= issue + 4) return ST_BUILD;
+    if (reported >= first) return ST_OUTPUT;
     return ST_FRAMEQ;
   endfunction
 
@@ -521,6 +530,7 @@ module tb_ackgen_seam #(
     longint issue;
     ack_template_t t;
     int want_blocks;
+    longint bound;  // last cycle of a departure that counts
 
     if (!decode(b, port, d)) return;
     t = templates[d.conn];
@@ -545,7 +555,8 @@ module tb_ackgen_seam #(
     if (t.ts_on && d.ts_ecr != r.req.ts_ecr) fail($sformatf("conn %0d tag %0d: TSecr", d.conn, tag));
 
     // ACK fields and TSval against every departure reported by the bound
-    o = expect_outcome(r, first - DepartLead);
+    bound = bound_taken ? first_taken - TakenLead : first - DepartLead;
+    o = expect_outcome(r, bound);
     if (o.drop) begin
       departure_t c = departures[d.conn][o.cause];
       fail($sformatf(
@@ -581,7 +592,7 @@ module tb_ackgen_seam #(
     last_taken_beat[d.conn] = first_taken;
 
     // Departures after the bound whose segment left first with newer values
-    for (int i = last_by(d.conn, first_taken); i >= 0 && departures[d.conn][i].reported > first - DepartLead; i--) begin
+    for (int i = last_by(d.conn, first_taken); i >= 0 && departures[d.conn][i].reported > bound; i--) begin
       departure_t c = departures[d.conn][i];
       if (
           (fields_ahead(c.ack, c.window, d.ack, d.window) || (t.ts_on && c.ts_valid && ts_later(c.ts, d.ts_val)))) begin
@@ -595,7 +606,7 @@ module tb_ackgen_seam #(
     // Stage counts
     issue = issue_cycle(d.conn, r.taken, first);
     if (o.cause >= 0) begin
-      automatic int earliest = first_passing(r, first - DepartLead, 0);
+      automatic int earliest = first_passing(r, bound, 0);
       changed_at[stage_of(departures[d.conn][earliest].reported, r.taken, issue, first)]++;
     end
     if (o.ts_cause >= 0 && t.ts_on)
@@ -1174,13 +1185,14 @@ module tb_ackgen_seam #(
     if ($value$plusargs("watchdog=%d", plusarg_watchdog)) watchdog = plusarg_watchdog;
     void'($value$plusargs("show_errors=%d", show_errors));
     split_pairs = $test$plusargs("split_pairs");
+    bound_taken = $test$plusargs("bound_taken");
     event_log = $test$plusargs("event_log");
     void'($value$plusargs("trace_conn=%d", trace_conn));
     void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("trace_to=%d", trace_to));
     void'($urandom(seed));
-    $display("tb_ackgen_seam: build %0d, %0d ports, seed %0d, departures count %0d cycle(s) before the first beat",
-             BUILD, Ports, seed, DepartLead);
+    $display("tb_ackgen_seam: build %0d, %0d ports, seed %0d, departures count %0d cycle(s) before the first beat is %s",
+             BUILD, Ports, seed, bound_taken ? TakenLead : DepartLead, bound_taken ? "taken" : "valid");
 
     // Distinct connection numbers and every template shape
     for (int c = 0; c < Conns; c++) begin
@@ -1236,7 +1248,7 @@ module tb_ackgen_seam #(
 
     // A stage no departure reached was not tested
     for (int s = 0; s < ST_COUNT; s++) begin
-      if (changed_at[s] == 0) fail($sformatf("no departure changed a request in stage %s", stage_name(s)));
+      if (changed_at[s] == 0 && (s != ST_OUTPUT || bound_taken)) fail($sformatf("no departure changed a request in stage %s", stage_name(s)));
     end
 
     if (errors == 0) $display("TEST PASSED");

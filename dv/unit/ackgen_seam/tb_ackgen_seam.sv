@@ -961,7 +961,7 @@ module tb_ackgen_seam #(
 
   // One request of conn taken in cycle start + 12 and a departure of its connection offset cycles later
   task automatic seam_case(int target, kind_e kind, int offset, blocker_e blocker, int release_after,
-                           int path);
+                           int path, int lead = 2);
     longint start = cycle + 1;
     longint take = start + 12;
     longint due = take + offset - 1;  // first beat of the segment
@@ -1013,7 +1013,7 @@ module tb_ackgen_seam #(
       h.window = 16'h8000;
       h.ts_val = ts_clock + ts_offset[other];
       add_segment(other, h.ack - 32'd1460, 16'h8000, h.ts_val - 1, start, take + release_after - 1, 0, 0);
-      plan.push_back('{offer: take - 2, req: h});
+      plan.push_back('{offer: take - lead, req: h});
     end else if (blocker == B_STALL) begin
       ack_req_t h = base_request(other);
       base_ack[other] += 32'd1_000_000;
@@ -1021,7 +1021,7 @@ module tb_ackgen_seam #(
       h.window = 16'h8000;
       h.ts_val = ts_clock + ts_offset[other];
       ready_low_until = take + release_after;
-      plan.push_back('{offer: take - 2, req: h});
+      plan.push_back('{offer: take - lead, req: h});
     end
 
     // The passing segment, on one path or as a pair on both. By default the segment with the newer ACK
@@ -1089,6 +1089,26 @@ module tb_ackgen_seam #(
     for (int n = 0; n <= 5; n++) begin
       for (int gap = 1; gap <= 12; gap++) drop_pair_case(n, gap);
     end
+  endtask
+
+  // Four-port build: a frame of another port waits at the output with the ready low while the request's
+  // frame is built and queued behind it, and a departure of the request's connection comes meanwhile
+  task automatic stall_sweep();
+    int count = 0;
+    int sack_conns[$];
+    for (int c = 0; c < Conns; c++) if (templates[c].sack_ok) sack_conns.push_back(c);
+    $display("stalls behind another port: lead 1 to 6, release 4 to 26, departure 0 to 20 cycles after the take");
+    for (int lead = 1; lead <= 6; lead++) begin
+      for (int release_after = 4; release_after <= 26; release_after += 2) begin
+        for (int offset = 0; offset <= 20; offset++) begin
+          kind_e kind = count % 3 == 0 ? K_IMMEDIATE : count % 3 == 1 ? K_DELAYED : K_SACK_AT;
+          int target = kind == K_SACK_AT ? sack_conns[(count / 3) % sack_conns.size()] : (count / 3) % Conns;
+          seam_case(target, kind, offset, B_STALL, release_after, (count / 9) % 3, lead);
+          count++;
+        end
+      end
+    end
+    $display("%0d stall cases", count);
   endtask
 
   task automatic seam_sweep();
@@ -1226,6 +1246,7 @@ module tb_ackgen_seam #(
 
     seam_sweep();
     if ($test$plusargs("drop_pairs")) drop_pair_sweep();
+    if (Ports > 1) stall_sweep();
     random_phase(20000, 50, 8);
     random_phase(10000, 90, 15);
 

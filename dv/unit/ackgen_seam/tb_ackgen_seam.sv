@@ -90,6 +90,7 @@ module tb_ackgen_seam #(
   logic          [         31:0] ts_sent_val;
   logic          [         15:0] ts_sent_sum;
   logic                          drained;
+  logic          [    Ports-1:0] left = '0;
   logic                          sent;
   logic                          stale;
   logic                          coalesced;
@@ -132,7 +133,7 @@ module tb_ackgen_seam #(
       .ts_sent_conn_o     (ts_sent_conn),
       .ts_sent_val_o      (ts_sent_val),
       .ts_sent_sum_o      (ts_sent_sum),
-      .left_i             ('0),
+      .left_i             (left),
       .drained_o          (drained),
       .sent_o             (sent),
       .stale_o            (stale),
@@ -178,6 +179,7 @@ module tb_ackgen_seam #(
     logic [31:0] ts;
     longint     reported;  // cycle departed_valid_i was high
     int         path;
+    gen_t       gen;
   } departure_t;
 
   typedef struct {
@@ -189,6 +191,7 @@ module tb_ackgen_seam #(
     longint      due;  // earliest cycle of its first beat
     int          path;  // 0, 1, or 2 for either
     int          pair;  // departs in the same cycle as the next segment of its connection
+    gen_t        gen;
   } segment_t;
 
   typedef struct {
@@ -452,8 +455,12 @@ module tb_ackgen_seam #(
     o.ts = r.req.ts_val;
     o.cause = -1;
     o.ts_cause = -1;
+
+    // A departure of another generation never changes the request
+    while (last >= 0 && departures[r.conn][last].gen != r.req.conn.gen) last--;
     for (int i = last; i >= 0 && departures[r.conn][i].reported >= departures[r.conn][last].reported - 1; i--) begin
       departure_t d = departures[r.conn][i];
+      if (d.gen != r.req.conn.gen) continue;
       if (newest < 0 || fields_ahead(d.ack, d.window, departures[r.conn][newest].ack,
                                      departures[r.conn][newest].window))
         newest = i;
@@ -476,6 +483,7 @@ module tb_ackgen_seam #(
   function automatic int first_passing(request_t r, longint bound, bit dropping);
     int found = -1;
     for (int i = last_by(r.conn, bound); i >= 0; i--) begin
+      if (departures[r.conn][i].gen != r.req.conn.gen) continue;
       if (dropping ? drops(departures[r.conn][i], r.req) : passes(departures[r.conn][i], r.req)) found = i;
       else if (departures[r.conn][i].reported < r.taken - History) break;
     end
@@ -594,7 +602,7 @@ module tb_ackgen_seam #(
     // Departures after the bound whose segment left first with newer values
     for (int i = last_by(d.conn, first_taken); i >= 0 && departures[d.conn][i].reported > bound; i--) begin
       departure_t c = departures[d.conn][i];
-      if (
+      if (c.gen == r.req.conn.gen &&
           (fields_ahead(c.ack, c.window, d.ack, d.window) || (t.ts_on && c.ts_valid && ts_later(c.ts, d.ts_val)))) begin
         if (late_ahead < 5)
           $display("note: conn %0d tag %0d left after a segment taken in cycle %0d with ack %h win %h, its first beat valid in %0d",
@@ -708,7 +716,8 @@ module tb_ackgen_seam #(
         if (departed_valid[p]) begin
           automatic int index = conn_index(departed_conn[p].id);
           // The bench's own departures of one connection never go back, apart from the two of one cycle
-          if (departures[index].size() != 0 && departures[index][$].reported < cycle) begin
+          if (departures[index].size() != 0 && departures[index][$].reported < cycle &&
+              departures[index][$].gen == departed_conn[p].gen) begin
             if (fields_ahead(departures[index][$].ack, departures[index][$].window, departed_ack[p],
                              departed_window[p]) ||
                 (departed_ts_valid[p] && ts_later(departures[index][$].ts, departed_ts[p])))
@@ -716,10 +725,10 @@ module tb_ackgen_seam #(
           end
           departures[index].push_back('{ack: departed_ack[p], window: departed_window[p],
                                         ts_valid: departed_ts_valid[p], ts: departed_ts[p],
-                                        reported: cycle, path: p});
+                                        reported: cycle, path: p, gen: departed_conn[p].gen});
           departure_count++;
           // A segment that left after a frame's first beat may not be behind it
-          if (sent_any[index] && last_taken_beat[index] < cycle - 1 &&
+          if (sent_any[index] && last_taken_beat[index] < cycle - 1 && departed_conn[p].gen == templates[index].gen &&
               fields_ahead(sent_ack[index], sent_window[index], departed_ack[p], departed_window[p]))
             fail($sformatf("conn %0d: segment taken in %0d with ack %h win %h left after a pure ACK with ack %h win %h",
                            index, cycle - 1, departed_ack[p], departed_window[p], sent_ack[index],
@@ -754,6 +763,30 @@ module tb_ackgen_seam #(
           check_frame(collected, frame_port, first_valid, first_taken);
           collected.delete();
           first_valid = -1;
+        end
+      end
+    end
+  end
+
+  // MAC PORTS
+  // Each ACK frame's last word leaves its port 3 to 12 cycles after its last beat was taken, in order
+  longint mac_due[Ports][$];
+
+  always @(posedge clk) begin
+    left <= '0;
+    if (!rst_n) begin
+      foreach (mac_due[q]) mac_due[q].delete();
+    end else begin
+      if (out_valid && out_ready && out_beat.last) begin
+        automatic int q = port_index(out_beat.port);
+        automatic longint due = cycle + longint'($urandom_range(12, 3));
+        if (mac_due[q].size() != 0 && mac_due[q][$] >= due) due = mac_due[q][$] + 1;
+        mac_due[q].push_back(due);
+      end
+      for (int q = 0; q < Ports; q++) begin
+        if (mac_due[q].size() != 0 && mac_due[q][0] <= cycle) begin
+          left[q] <= 1'b1;
+          void'(mac_due[q].pop_front());
         end
       end
     end
@@ -856,7 +889,7 @@ module tb_ackgen_seam #(
         automatic bit pair = s.pair && segments[chosen].size() != 0;
         if (pair) other = segments[chosen].pop_front();
         departed_valid[path] <= 1'b1;
-        departed_conn[path] <= '{gen: templates[chosen].gen, id: conn_ids[chosen]};
+        departed_conn[path] <= '{gen: s.gen, id: conn_ids[chosen]};
         departed_ack[path] <= s.ack;
         departed_window[path] <= s.window;
         departed_part[path] <= part_of(s.ack, s.window);
@@ -865,7 +898,7 @@ module tb_ackgen_seam #(
         if (ts_later(s.ts, ts_floor[chosen])) ts_floor[chosen] = s.ts;
         if (pair) begin
           departed_valid[1-path] <= 1'b1;
-          departed_conn[1-path] <= '{gen: templates[chosen].gen, id: conn_ids[chosen]};
+          departed_conn[1-path] <= '{gen: other.gen, id: conn_ids[chosen]};
           departed_ack[1-path] <= other.ack;
           departed_window[1-path] <= other.window;
           departed_part[1-path] <= part_of(other.ack, other.window);
@@ -914,7 +947,7 @@ module tb_ackgen_seam #(
   function automatic void add_segment(int c, seq_t ack, window_t window, logic [31:0] ts, longint decided,
                                       longint due, int path, bit pair);
     segments[c].push_back('{conn: c, ack: ack, window: window, ts: ts, decided: decided, due: due,
-                            path: path, pair: pair});
+                            path: path, pair: pair, gen: templates[c].gen});
   endfunction
 
   function automatic bit all_departed();
@@ -1111,6 +1144,57 @@ module tb_ackgen_seam #(
     $display("%0d stall cases", count);
   endtask
 
+  // A template write with the next generation in cycle written, a departure of the old generation offset
+  // cycles from it, far ahead of the new generation's request taken taken_after cycles after the write, and
+  // optionally a departure of the new generation new_offset cycles after the write
+  task automatic generation_case(int c, int offset, int taken_after, int new_offset);
+    longint start = cycle + 1;
+    longint written = start + 8;
+    ack_req_t r;
+    ack_template_t t = templates[c];
+    gen_t old_gen = t.gen;
+
+    base_ack[c] += 32'd1_000_000;
+    segments[c].push_back('{conn: c, ack: base_ack[c] + 32'd500_000, window: 16'hFFFF,
+                            ts: ts_clock + ts_offset[c] + 32'd5000, decided: start, due: written + offset - 1,
+                            path: 2, pair: 0, gen: old_gen});
+
+    // Template write in cycle written
+    while (cycle + 1 < written) @(posedge clk);
+    t.gen = old_gen + gen_t'(1);
+    wr_valid <= 1'b1;
+    wr_conn  <= conn_ids[c];
+    wr_data  <= t;
+    templates[c] = t;
+    sent_any[c] = 0;
+    @(posedge clk);
+    wr_valid <= 1'b0;
+
+    r = base_request(c);
+    r.ack = base_ack[c];
+    r.window = 16'h4000;
+    r.ts_val = ts_clock + ts_offset[c];
+    r.immediate = 1'b1;
+    if (new_offset > 0)
+      add_segment(c, r.ack + 32'd1460, 16'h4100, r.ts_val + 32'd10, written, written + new_offset - 1, 2, 0);
+    plan.push_back('{offer: written + taken_after, req: r});
+    settle();
+  endtask
+
+  task automatic generation_sweep();
+    int count = 0;
+    $display("template writes: departures of the old generation from 3 before to 3 after the write");
+    for (int offset = -3; offset <= 3; offset++) begin
+      for (int taken_after = 1; taken_after <= 6; taken_after++) begin
+        int new_offset = count % 3 == 0 ? 0 : 1 + count % 4;
+        if (new_offset == offset) new_offset++;
+        generation_case(count % Conns, offset, taken_after, new_offset);
+        count++;
+      end
+    end
+    $display("%0d template write cases", count);
+  endtask
+
   task automatic seam_sweep();
     int count = 0;
     int sack_conns[$];
@@ -1247,6 +1331,7 @@ module tb_ackgen_seam #(
     seam_sweep();
     if ($test$plusargs("drop_pairs")) drop_pair_sweep();
     if (Ports > 1) stall_sweep();
+    generation_sweep();
     random_phase(20000, 50, 8);
     random_phase(10000, 90, 15);
 

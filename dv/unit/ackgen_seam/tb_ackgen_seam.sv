@@ -548,6 +548,7 @@ module tb_ackgen_seam #(
       return;
     end
     r = requests[tag];
+    check_reports(d, first_taken);
     if (r.framed) fail($sformatf("conn %0d: request %0d sent twice", d.conn, tag));
     requests[tag].framed = 1;
     if (event_log) $display("E frame %0d %0d %0d", first, d.conn, tag);
@@ -651,6 +652,37 @@ module tb_ackgen_seam #(
   endfunction
 
   // MONITORS
+  typedef struct {
+    int          conn;
+    gen_t        gen;
+    logic [31:0] value;
+    logic [15:0] sum;
+  } ts_sent_t;
+
+  ts_sent_t ts_sent_at[longint];  // ts_sent_valid_o by cycle
+  bit       sent_at[longint];  // sent_o by cycle
+
+  // sent_o and the TSval report come the cycle after the first beat was taken
+  function automatic void check_reports(decoded_t d, longint first_taken);
+    longint at = first_taken + 1;
+    if (!sent_at.exists(at)) fail($sformatf("conn %0d: no sent_o in %0d", d.conn, at));
+    else sent_at.delete(at);
+    if (!templates[d.conn].ts_on) begin
+      if (ts_sent_at.exists(at)) fail($sformatf("conn %0d: ts_sent_valid_o for a frame without timestamps", d.conn));
+      return;
+    end
+    if (!ts_sent_at.exists(at)) begin
+      fail($sformatf("conn %0d: no ts_sent_valid_o in %0d", d.conn, at));
+    end else begin
+      ts_sent_t e = ts_sent_at[at];
+      if (e.conn != d.conn || e.gen != templates[d.conn].gen || e.value != d.ts_val ||
+          e.sum != fold(longint'(d.ts_val[31:16]) + d.ts_val[15:0]))
+        fail($sformatf("conn %0d: ts_sent_o conn %0d TSval %h sum %h for a frame with TSval %h", d.conn, e.conn,
+                       e.value, e.sum, d.ts_val));
+      ts_sent_at.delete(at);
+    end
+  endfunction
+
   bit     in_frame = 0;
   longint first_valid = -1;
   longint first_taken = -1;
@@ -736,8 +768,10 @@ module tb_ackgen_seam #(
         end
       end
 
+      if (sent) sent_at[cycle] = 1;
       if (ts_sent_valid) begin
         automatic int index = conn_index(ts_sent_conn.id);
+        ts_sent_at[cycle] = '{conn: index, gen: ts_sent_conn.gen, value: ts_sent_val, sum: ts_sent_sum};
         if (index < 0 || !templates[index].ts_on) fail("ts_sent_valid_o for a connection without timestamps");
         else if (ts_later(ts_sent_val, ts_floor[index])) ts_floor[index] = ts_sent_val;
       end
@@ -1340,6 +1374,8 @@ module tb_ackgen_seam #(
     if (frame_count + coalesced_count + superseded_count != taken_count)
       fail($sformatf("%0d requests taken, %0d frames, %0d replaced, %0d superseded", taken_count, frame_count,
                      coalesced_count, superseded_count));
+    if (ts_sent_at.size() != 0) fail($sformatf("%0d ts_sent_valid_o pulses without a frame", ts_sent_at.size()));
+    if (sent_at.size() != 0) fail($sformatf("%0d sent_o pulses without a frame", sent_at.size()));
     if (sent_count != frame_count) fail($sformatf("%0d sent_o pulses for %0d frames", sent_count, frame_count));
     if (stale_count != 0) fail($sformatf("%0d stale_o pulses without a stale request", stale_count));
 

@@ -12,7 +12,9 @@ module tb_ackgen_seam #(
 
   localparam cfg_t CFG = build_cfg(BUILD);
   localparam int Ports = CFG.num_ports;
-  localparam int Conns = 8;  // connections under test
+  localparam int Conns = 24;  // connections under test
+  localparam int Active = 8;  // those of the sweeps and random traffic, the rest fill the queue
+  localparam int QueueDepth = 16;  // waiting requests of the unit
   localparam int History = 64;  // cycles of placement values kept for sampling
   localparam int ShortestFrame = 54;  // bytes of a pure ACK without options
 
@@ -230,6 +232,7 @@ module tb_ackgen_seam #(
   int          stale_count = 0;
   int          departure_count = 0;
   int          late_ahead = 0;  // departures ahead of a frame reported after the bound
+  int          ready_low_cycles = 0;  // cycles a request waited at req_i
   int          deferred = 0;  // cycles a due departure waited for the egress
   int          changed_at [ST_COUNT];
   int          dropped_at [ST_COUNT];
@@ -769,6 +772,7 @@ module tb_ackgen_seam #(
       end
 
       if (sent) sent_at[cycle] = 1;
+      if (req_valid && !req_ready) ready_low_cycles++;
       if (ts_sent_valid) begin
         automatic int index = conn_index(ts_sent_conn.id);
         ts_sent_at[cycle] = '{conn: index, gen: ts_sent_conn.gen, value: ts_sent_val, sum: ts_sent_sum};
@@ -1069,9 +1073,9 @@ module tb_ackgen_seam #(
     dep_ts = r.ts_val + ($urandom_range(1) ? 32'd700 : -32'd700);
 
     // Blocker ahead of the request
-    other = (target + 1 + 2 * $urandom_range(2)) % Conns;
+    other = (target + 1 + 2 * $urandom_range(2)) % Active;
     if (Ports > 1) begin
-      while (port_index(templates[other].port) == port_index(templates[target].port)) other = (other + 1) % Conns;
+      while (port_index(templates[other].port) == port_index(templates[target].port)) other = (other + 1) % Active;
     end
     if (blocker == B_HOLD) begin
       ack_req_t h = base_request(other);
@@ -1163,13 +1167,13 @@ module tb_ackgen_seam #(
   task automatic stall_sweep();
     int count = 0;
     int sack_conns[$];
-    for (int c = 0; c < Conns; c++) if (templates[c].sack_ok) sack_conns.push_back(c);
+    for (int c = 0; c < Active; c++) if (templates[c].sack_ok) sack_conns.push_back(c);
     $display("stalls behind another port: lead 1 to 6, release 4 to 26, departure 0 to 20 cycles after the take");
     for (int lead = 1; lead <= 6; lead++) begin
       for (int release_after = 4; release_after <= 26; release_after += 2) begin
         for (int offset = 0; offset <= 20; offset++) begin
           kind_e kind = count % 3 == 0 ? K_IMMEDIATE : count % 3 == 1 ? K_DELAYED : K_SACK_AT;
-          int target = kind == K_SACK_AT ? sack_conns[(count / 3) % sack_conns.size()] : (count / 3) % Conns;
+          int target = kind == K_SACK_AT ? sack_conns[(count / 3) % sack_conns.size()] : (count / 3) % Active;
           seam_case(target, kind, offset, B_STALL, release_after, (count / 9) % 3, lead);
           count++;
         end
@@ -1222,18 +1226,63 @@ module tb_ackgen_seam #(
       for (int taken_after = 1; taken_after <= 6; taken_after++) begin
         int new_offset = count % 3 == 0 ? 0 : 1 + count % 4;
         if (new_offset == offset) new_offset++;
-        generation_case(count % Conns, offset, taken_after, new_offset);
+        generation_case(count % Active, offset, taken_after, new_offset);
         count++;
       end
     end
     $display("%0d template write cases", count);
   endtask
 
+  // A held head of conn 0 and connections 1 to 15 behind it fill the queue, connections Conns-4 to Conns-2
+  // fill the input register and Conns-1 waits at req_i. The connection at position (0 to 3) of those four
+  // gets a departure offset cycles after the last request was offered.
+  task automatic full_queue_case(int position, kind_e kind, int offset);
+    longint start = cycle + 1;
+    longint offered = start + 2 + QueueDepth + 3;
+    longint released = offered + 40;
+    int target = Conns - 4 + position;
+
+    for (int k = 0; k < QueueDepth + 4; k++) begin
+      int c = k < QueueDepth ? k : Conns - 4 + (k - QueueDepth);
+      ack_req_t r = base_request(c);
+      base_ack[c] += 32'd1_000_000;
+      r.ack = base_ack[c];
+      r.window = 16'h8000;
+      r.ts_val = ts_clock + ts_offset[c];
+      r.immediate = !(c == target && kind == K_DELAYED);
+      if (c == target && kind == K_SACK_AT && templates[c].sack_ok) begin
+        r.sack_count = 2'd2;
+        r.sack[0].left = r.ack + 32'd1460;
+        r.sack[0].right = r.ack + 32'd2920;
+        r.sack[1].left = r.ack + 32'd4380;
+        r.sack[1].right = r.ack + 32'd5840;
+      end
+      if (k == 0) add_segment(0, r.ack - 32'd1460, 16'h8000, r.ts_val, start, released, 0, 0);
+      if (c == target)
+        add_segment(c, r.ack + 32'd1460, 16'h9000, r.ts_val + 32'd20, start, offered + offset - 1, 2, 0);
+      plan.push_back('{offer: start + 2 + k, req: r});
+    end
+    settle();
+  endtask
+
+  task automatic full_queue_sweep();
+    int count = 0;
+    $display("full queue: departures for the input register and req_i, 0 to 24 cycles after the last offer");
+    for (int position = 0; position < 4; position++) begin
+      for (int offset = 0; offset <= 24; offset++) begin
+        kind_e kind = count % 3 == 0 ? K_IMMEDIATE : count % 3 == 1 ? K_DELAYED : K_SACK_AT;
+        full_queue_case(position, kind, offset);
+        count++;
+      end
+    end
+    $display("%0d full queue cases, %0d cycles with req_ready_o low", count, ready_low_cycles);
+  endtask
+
   task automatic seam_sweep();
     int count = 0;
     int sack_conns[$];
     int plain_conns[$];
-    for (int c = 0; c < Conns; c++) begin
+    for (int c = 0; c < Active; c++) begin
       if (templates[c].sack_ok) sack_conns.push_back(c);
       plain_conns.push_back(c);
     end
@@ -1274,7 +1323,7 @@ module tb_ackgen_seam #(
       @(posedge clk);
       ready_pct = (cycle / 200) % 3 == 0 ? 15 : (cycle / 200) % 3 == 1 ? 60 : 95;
       if (plan.size() < 2 && $urandom_range(99) < offer_pct) begin
-        automatic int c = $urandom_range(Conns - 1);
+        automatic int c = $urandom_range(Active - 1);
         automatic longint sample = cycle - 1 - longint'($urandom_range(39));
         automatic ack_req_t r = base_request(c);
         if (sample < last_sample[c]) sample = last_sample[c];
@@ -1293,7 +1342,7 @@ module tb_ackgen_seam #(
         plan.push_back('{offer: cycle + 1, req: r});
       end
       if ($urandom_range(99) < segment_pct) begin
-        automatic int c = $urandom_range(Conns - 1);
+        automatic int c = $urandom_range(Active - 1);
         automatic bit pair = $urandom_range(7) == 0;
         automatic longint due = cycle + 6 + longint'($urandom_range(24));
         add_segment(c, now_ack[c], now_window[c], ts_clock + ts_offset[c], cycle + 1, due, pair ? 0 : 2,
@@ -1366,6 +1415,7 @@ module tb_ackgen_seam #(
     if ($test$plusargs("drop_pairs")) drop_pair_sweep();
     if (Ports > 1) stall_sweep();
     generation_sweep();
+    full_queue_sweep();
     random_phase(20000, 50, 8);
     random_phase(10000, 90, 15);
 

@@ -232,6 +232,7 @@ module tb_ackgen_seam #(
   int          stale_count = 0;
   int          departure_count = 0;
   int          late_ahead = 0;  // departures ahead of a frame reported after the bound
+  longint      reset_end = 0;  // first cycle after the last reset
   int          ready_low_cycles = 0;  // cycles a request waited at req_i
   int          deferred = 0;  // cycles a due departure waited for the egress
   int          changed_at [ST_COUNT];
@@ -447,6 +448,11 @@ module tb_ackgen_seam #(
     return drop;
   endfunction
 
+  // Departures before this cycle were forgotten by the reset the request came after
+  function automatic longint reset_floor(request_t r);
+    return r.taken >= reset_end ? reset_end : 0;
+  endfunction
+
   function automatic outcome_t expect_outcome(request_t r, longint bound);
     outcome_t o;
     int last = last_by(r.conn, bound);
@@ -459,11 +465,12 @@ module tb_ackgen_seam #(
     o.cause = -1;
     o.ts_cause = -1;
 
-    // A departure of another generation never changes the request
-    while (last >= 0 && departures[r.conn][last].gen != r.req.conn.gen) last--;
+    // A departure of another generation, or one before the last reset, never changes the request
+    while (last >= 0 && (departures[r.conn][last].gen != r.req.conn.gen ||
+                         departures[r.conn][last].reported < reset_floor(r))) last--;
     for (int i = last; i >= 0 && departures[r.conn][i].reported >= departures[r.conn][last].reported - 1; i--) begin
       departure_t d = departures[r.conn][i];
-      if (d.gen != r.req.conn.gen) continue;
+      if (d.gen != r.req.conn.gen || d.reported < reset_floor(r)) continue;
       if (newest < 0 || fields_ahead(d.ack, d.window, departures[r.conn][newest].ack,
                                      departures[r.conn][newest].window))
         newest = i;
@@ -486,7 +493,7 @@ module tb_ackgen_seam #(
   function automatic int first_passing(request_t r, longint bound, bit dropping);
     int found = -1;
     for (int i = last_by(r.conn, bound); i >= 0; i--) begin
-      if (departures[r.conn][i].gen != r.req.conn.gen) continue;
+      if (departures[r.conn][i].gen != r.req.conn.gen || departures[r.conn][i].reported < reset_floor(r)) continue;
       if (dropping ? drops(departures[r.conn][i], r.req) : passes(departures[r.conn][i], r.req)) found = i;
       else if (departures[r.conn][i].reported < r.taken - History) break;
     end
@@ -1278,6 +1285,34 @@ module tb_ackgen_seam #(
     $display("%0d full queue cases, %0d cycles with req_ready_o low", count, ready_low_cycles);
   endtask
 
+  // Reset of a quiet unit: a departure before it must be forgotten, one in the second cycle after it counts
+  task automatic reset_case(int x, int y);
+    ack_req_t r;
+    base_ack[x] += 32'd1_000_000;
+    base_ack[y] += 32'd1_000_000;
+    add_segment(x, base_ack[x] + 32'd1460, 16'hA000, ts_clock + ts_offset[x] + 32'd50, cycle + 1, cycle + 3, 0, 0);
+    settle();
+
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    reset_end = cycle + 1;
+    add_segment(y, base_ack[y] + 32'd1460, 16'hA000, ts_clock + ts_offset[y] + 32'd50, reset_end,
+                reset_end, 1, 0);
+    r = base_request(y);
+    r.ack = base_ack[y];
+    r.window = 16'h8000;
+    r.ts_val = ts_clock + ts_offset[y];
+    plan.push_back('{offer: reset_end + 3, req: r});
+    r = base_request(x);
+    r.ack = base_ack[x];
+    r.window = 16'h8000;
+    r.ts_val = ts_clock + ts_offset[x];
+    plan.push_back('{offer: reset_end + 4, req: r});
+    settle();
+  endtask
+
   task automatic seam_sweep();
     int count = 0;
     int sack_conns[$];
@@ -1418,6 +1453,9 @@ module tb_ackgen_seam #(
     full_queue_sweep();
     random_phase(20000, 50, 8);
     random_phase(10000, 90, 15);
+    $display("reset of a quiet unit between a departure and the requests of its connection");
+    reset_case(1, 2);
+    reset_case(3, 6);
 
     // Accounts
     check_unsent();

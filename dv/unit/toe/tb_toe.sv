@@ -1512,6 +1512,7 @@ module tb_toe #(
 `include "tb_toe_timer.svh"
 `include "tb_toe_tsval.svh"
 `include "tb_toe_rto.svh"
+`include "tb_toe_seam.svh"
 
   int unsigned base_code = 0;
   int unsigned base_frames;
@@ -1632,6 +1633,7 @@ module tb_toe #(
                    else if (is_timer_test(test)) run_timer_test(test);
                    else if (is_tsval_test(test)) run_tsval_test(test);
                    else if (is_rto_test(test)) run_rto_test(test);
+                   else if (is_seam_test(test)) run_seam_test(test);
                    else error($sformatf("unknown test %s", test));
     endcase
     if (base_code != 0) wait (base_done);

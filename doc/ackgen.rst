@@ -234,11 +234,14 @@ first on the wire.
 ACK request
 -----------
 
-The request is ``flt_pkg::ack_req_t``. The generator uses the fields below.
-``immediate`` and ``ts_valid`` are not used. Every request is sent as soon as
-the pipeline can take it, because the delayed-ACK decision is made before the
-request is issued. Whether the timestamps option is sent depends only on the
-template, since RFC 7323 requires it on every segment once it is negotiated.
+The request is ``flt_pkg::ack_req_t``. The frame is built from the fields
+below. ``immediate`` and ``ts_valid`` do not change the frame. Every request
+is sent as soon as the pipeline can take it, because the delayed-ACK decision
+is made before the request is issued, and whether the timestamps option is
+sent depends only on the template, since RFC 7323 requires it on every segment
+once it is negotiated. The two fields are read only by the rule for requests
+passed by data segments (see `Order with data segments`_), where a delayed
+request can be dropped and a request with ``ts_valid`` takes a later TSval.
 
 .. list-table::
    :header-rows: 1

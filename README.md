@@ -246,14 +246,8 @@ Features not built or not complete:
   once they get there. A per-port count of granted bytes returned by egress would fix it (doc/sched.rst).
 - `make formal` covers the FIFOs only, and the eqy proof of M06 runs in the mutant stage. `make coverage`
   instruments `rtl/` only (`dv/coverage.vlt`). `make pnr` is not part of the project yet.
-- `make synth`: `flt_place` misses 533 MHz by 689 ps in the issuer and takes 101 minutes, `flt_conn`
-  misses it by 321 ps on `grant_valid_i` to `timer_ready_o`, and `flt_ackgen` by 1,069 ps from
-  `departed_ack_i` through 41 levels to the waiting entries of its request queue, where a waiting request
-  takes the ACK number, window and TSval of departed segments and its checksum is patched in one cycle
-  (`make synth-flt_ackgen-100g`, present RTL). The unit was last synthesized before pure ACKs were ordered
-  behind data (+508 ps), so how much of the miss the TSval follow adds is not known. `flt_tso` misses it
-  by 217 ps on a 3-level path from a register of its emit stage to the `ack_lookup_o` port, which the
-  port's output budget decides (`make synth-flt_tso-100g`, present RTL). The `flt_toe` runs do not time the
+- `make synth`: `flt_place` misses 533 MHz by 689 ps in the issuer and takes 101 minutes, and `flt_conn`
+  misses it by 321 ps on `grant_valid_i` to `timer_ready_o`. The `flt_toe` runs do not time the
   glue logic between units, because the unit tops are emptied there. Of the placement table restructure (doc/place.rst,
   rows PT1 to PT5) the burst counts, record indices, releases by job index and the remove ticket are built;
   the mark and failure epochs with their revalidation scan and the slot free lists are not, so cancel, kill
@@ -288,12 +282,43 @@ Test runs that fail today (listed in `dv/known_failures.txt`, not failing CI; a 
   give no fragment rate of their own; 3.58 cycles is 64-byte frames at 100 Gb/s.
 - `toe/b100_slow_window1_s14`, `toe/b100_slow_window4096_s0`: listed for length; they have not been run to
   their end outside the 120 s limit of listed runs.
+- `ackgen_seam/seam_taken_7`, `ackgen_seam/seam_taken_ports_8`: a data segment whose first beat is taken in
+  the cycle a pure ACK's first beat enters the ACK generator's output register leaves ahead of it with newer
+  values, so the pure ACK's ACK number, window and TSval go back on the wire. doc/ackgen.rst (Order with
+  data segments) states this one-cycle exception, and doc/interface.rst does not allow it. The top-level
+  `order_seam` runs have not hit it. Beat 0 holds no TCP field in any header layout, so the frame could keep
+  following departures until beat 1 leaves.
+- `ackgen_seam/seam_split_pairs_5`: when both segmentation paths report one connection in one cycle, the
+  ACK generator's table of values sent keeps the TSval of the path with the newer ACK fields, not the later
+  TSval. `flt_toe` never reports both in one cycle, because the egress starts frames at least two cycles
+  apart, and the unit has no assertion of that.
+- `toe/b100_order_seam`: a `SEND_TAIL` write waits with `pready` low for more than 64 cycles, which the
+  bench's APB model does not accept, and the run stops at cycle 59,475. doc/interface.rst gives `pready`
+  low only during reset, while doc/ctrl.rst lets a doorbell wait until the unit takes it. Not traced.
 
 Weaknesses found by review or by reasoning, not yet covered by a failing test:
 - The newest TSval sent per connection is kept twice: in segmentation's TSval table (32 macros) and in
   the ACK generator's table of values sent, whose widening to 85 bits doubled it to 64 macros. One table
-  answering both would save most of that. The ACK generator's queue also follows departed TSvals in every
-  slot in every cycle, on the path that misses 533 MHz by 1,069 ps.
+  answering both would save most of that.
+- The ACK generator holds a pure ACK's first beat for two cycles after each departure report of its
+  connection, whatever the report's values, and until its checksum is made again when the report passes
+  it. Small data segments of one connection that leave back to back with newer values could hold an
+  immediate pure ACK of it for as long as they last. Its frame queue applies a report a
+  cycle after comparing it, which is right only because the departures of one connection never go back in
+  ACK fields or TSval. No assertion checks that at the ACK generator's inputs.
+- Segmentation registers the departure reports of the other path and of pure ACKs before comparing them.
+  The TSval of a pure ACK then reaches the sent records in time only because a frame with timestamps takes
+  at least three beats and the egress takes one beat a cycle, which an assertion in `flt_tso_emit` checks in
+  simulation.
+- The ACK-field order rule is written three times: `flt_pkg::ack_fields_ahead`, a compare tree in
+  `flt_ackgen_pkg` that the flow maps without ripple chains, and `query_ahead` in `flt_tso_emit`. The TSval
+  order is in `flt_pkg::ts_later` and again in the tree form.
+- The `order_seam` runs do not check TSecr: with data both ways the wire peer's model fails TSecr values it
+  never held as TS.Recent (300 to 700 a run), not traced, so they are counted and printed. Pure ACKs often
+  carry a sequence number beyond the data already on the wire (340 to 820 a run), which a receiver with a
+  zero window would discard (RFC 9293 section 3.10.7.4). doc/interface.rst states no rule for either.
+- The ACK generator note leaves open whether SACK blocks drop a request of a connection without
+  `sack_ok`, and whether a departure in the first cycle after reset counts. The unit bench avoids both.
 - ABORT waits for the data frames decided before its context write but not for pure ACKs, so that a MAC
   port held low does not hold an abort whose out-of-order segments drew duplicate ACKs (`b100_rx_flow`,
   `b4x25_rx_flow`). A pure ACK of the aborted connection can then leave after the completion, and after

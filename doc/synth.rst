@@ -241,8 +241,10 @@ is zero or more slack at 1,876 ps for every check.
 
 The present RTL has the delayed-ACK timer that is never cancelled, the
 descriptor's next link on its own ECC lane, the ACK order function
-``ack_fields_ahead`` and the segment record of the segmentation package. Rows
-run on earlier RTL name the change they were run before.
+``ack_fields_ahead``, the segment record of the segmentation package, and
+the departure reports registered at the inputs of the ACK generator and of
+segmentation's emit stage. Rows run on earlier RTL name the change they were
+run before.
 
 Top level
 ~~~~~~~~~
@@ -351,22 +353,22 @@ into its own module, which gives the same netlist.
      - 100G
      - present
      - 320 fakeregfile_128x64
-     - 202,904
-     - 113,943
-     - -1,069
+     - 169,998
+     - 111,164
+     - 230
      - 23
-     - ``departed_ack_i`` to the request queue's waiting entries
-     - 41
+     - ``order_hold_i`` to the ``tpl_rd_ready_o`` port
+     - 7
    * - ``flt_tso``
      - 100G
      - present
      - 160 fakeregfile_128x64, 15 fakeregfile_64x64
-     - 269,424
-     - 83,961
-     - -217
+     - 251,320
+     - 82,603
+     - 232
      - 11
-     - ``u_emit.drop_slot_o`` to the ``ack_lookup_o`` port
-     - 3
+     - ``u_issue.seg_slot_o`` to ``front_pending_q``
+     - 8
    * - ``flt_conn``, with ``flt_ooo`` inside
      - both
      - before the delayed-ACK cancel was removed
@@ -407,12 +409,12 @@ into its own module, which gives the same netlist.
      - 30
      - ``enable_i`` to ``cmd_ready_o``
      - 1
-   * - total of these rows
+   * - total of the present or latest row of each unit
      - 100G
      -
-     - 201 fakeram, 800 fakeregfile
-     - 425,293
-     - 951,753
+     - 201 fakeram, 1,039 fakeregfile
+     - 756,662
+     - 1,062,614
      -
      -
      -
@@ -430,7 +432,7 @@ Macro count of the whole design
 Every module of both builds is now in a run, so the count below is taken from
 ``make synth`` runs alone, on the RTL that each row names. ``flt_tso`` is
 counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
-``flt_place`` is taken from its latest run. The 100G build has 2,830 macros.
+``flt_place`` is taken from its latest run. The 100G build has 2,992 macros.
 
 .. list-table:: Macros of the 100G build at full size
    :header-rows: 1
@@ -442,7 +444,7 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
      - run
    * - ``flt_toe`` glue and modules under no unit top
      - 0
-     - 192
+     - 224
      - present RTL
    * - ``flt_conn``, with ``flt_ooo``
      - 30
@@ -458,12 +460,12 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
      - before the single-port tables
    * - ``flt_ackgen``
      - 0
-     - 256
-     - before pure ACKs were ordered behind data
+     - 320
+     - present RTL
    * - ``flt_tso``, two instances
      - 0
-     - 284
-     - before the single-port tables
+     - 350
+     - present RTL
    * - ``flt_lookup``
      - 36
      - 0
@@ -482,13 +484,14 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
      - before the drain walker and ACK gate changes
    * - total
      - 201
-     - 2,629
+     - 2,791
      -
 
-Of the 192 register files of the top level, 160 hold the per-connection
-counter banks (4,096 x 224 and 4,096 x 64 bits), 20 the receive port FIFO and
-12 the transmit pass-through buffer. The 4 x 25G build has 3,002 macros. Its
-top level holds 252 register files, with 80 for the four receive port FIFOs,
+Of the 224 register files of the top level, 160 hold the per-connection
+counter banks (4,096 x 224 and 4,096 x 64 bits), 32 the newest TSval sent on
+each connection (``flt_tso_stamp``), 20 the receive port FIFO and 12 the
+transmit pass-through buffer. The 4 x 25G build has 3,164 macros. Its top
+level holds 284 register files, with 80 for the four receive port FIFOs,
 and it adds the 80 of the ``flt_egress`` port FIFOs and the 32 of the
 ``flt_sched`` connection ports. Its ``flt_bufmgr`` and
 ``flt_place`` are counted from their 100G runs, because neither has a 4 x 25G

@@ -249,7 +249,8 @@ run before.
 Top level
 ~~~~~~~~~
 
-The two ``flt_toe`` runs took 8 and 13 minutes of synthesis on one thread.
+The two ``flt_toe`` runs took 20 and 32 minutes of synthesis on one thread,
+beside a CI run and each other.
 They are the only runs whose recovery and removal slack the summary has read.
 The worst recovery path in both runs goes from ``rst_ni`` into the reset
 synchronizer.
@@ -269,29 +270,28 @@ synchronizer.
      - worst path
      - levels
    * - 100G
-     - 192 fakeregfile_128x64
-     - 192,532
-     - 78,684
-     - 273
+     - 224 fakeregfile_128x64
+     - 222,497
+     - 91,740
+     - 342
      - 21
      - 1,303
      - 20
      - ``header_q`` to ``s1_exit`` of the option walker, in ``flt_frag_tcp``
-     - 21
+     - 22
    * - 4 x 25G
-     - 252 fakeregfile_128x64
-     - 409,367
-     - 125,105
-     - 258
+     - 284 fakeregfile_128x64
+     - 437,853
+     - 138,171
+     - 264
      - 21
      - 1,303
      - 20
-     - ``s2_hdr`` of the option walker to ``event_q``, in ``flt_frag_tcp``
-     - 19
+     - ``s2_live`` of the option walker to ``event_q``, in ``flt_frag_tcp``
+     - 20
 
 Both builds meet setup. The netlist names two registers of ``flt_frag_tcp``
-after nets that they drive: ``header_q`` appears as ``event_d`` and the
-walker's ``s2_hdr`` as ``padded``.
+after a net that it drives: ``header_q`` appears as ``event_d``.
 
 Units
 ~~~~~

@@ -225,18 +225,17 @@ Not measured yet: the reassembly rate at the top level (`b100_frag_rate` and `b4
 below) and the four-port transmit rate on 4,096 connections (it passed at 127.1 Gb/s but runs 641 s, so it
 has no run line). `make synth` figures are in doc/synth.rst. Every module of both builds is now in a run: the
 `flt_toe` run of each build takes the glue and the modules under no unit top, with the unit tops emptied,
-and cannot time paths that start or end at a unit port. On the present RTL it gives 192,532 cells, 192
-register-file macros and setup slack 273 ps in the 100G build, and 409,367 cells, 252 macros and 258 ps in
+and cannot time paths that start or end at a unit port. On the present RTL it gives 222,497 cells, 224
+register-file macros and setup slack 342 ps in the 100G build, and 437,853 cells, 284 macros and 264 ps in
 the 4 x 25G build, with recovery slack 1,303 ps and removal 20 ps in both (`make synth-flt_toe-100g`,
 `make synth-flt_toe-4x25g`). `flt_place` finishes synthesis in 101 minutes (469,022 cells, 309,440 µm², 896
 register-file macros, setup slack -689 ps from the issuer's distance to its issue queue,
 `make synth-flt_place-100g`, RTL before the drain walker and ACK gate changes). From `make synth` runs alone,
-on the RTL that doc/synth.rst names for each unit, the 100G build has 2,830 macros and the 4 x 25G build
-3,002, the ACK generator's table of values sent adds 64 more by the wrappers' mapping rule and
-segmentation's TSval table 32 (doc/ackgen.rst, doc/tso.rst). `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`, and `flt_ackgen`
-by 1,069 ps (`make synth-flt_ackgen-100g`), `flt_tso` by 217 ps (`make synth-flt_tso-100g`). The present
-RTL of every unit but `flt_sched`, `flt_ooo`, `flt_lookup`, `flt_ackgen`, `flt_tso` and `flt_axi` has not been
-through `make synth`.
+on the RTL that doc/synth.rst names for each unit, the 100G build has 2,992 macros and the 4 x 25G build
+3,164. `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. `flt_ackgen`
+meets 533 MHz with 230 ps (`make synth-flt_ackgen-100g`) and `flt_tso` with 232 ps
+(`make synth-flt_tso-100g`). The present RTL of every unit but `flt_sched`, `flt_ooo`, `flt_lookup`,
+`flt_ackgen`, `flt_tso` and `flt_axi` has not been through `make synth`.
 
 ## Known issues
 

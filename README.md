@@ -332,13 +332,13 @@ Weaknesses found by review or by reasoning, not yet covered by a failing test:
   (100G), the retrieve phase sees an unexpected frame on connection 95 at cycle 240,476 and then ACK-number
   and departure-record errors on connection 96, with the present RTL and with the one before the TSval
   order. Not traced, so the fault may be in the bench or the design. The committed bench keeps the draw.
-- `.ci/run` on a clean clone took 54 minutes on the 8-core machine (242 CPU minutes), against the aim of
-  half an hour, while two unit syntheses and other top-level runs shared the machine; the last run on an
-  otherwise idle machine took 40 minutes. The top-level bench takes most of it, and its longest runs take
-  6 to 11 minutes each (`b100_slow_window4096_s14`, `b100_rx_rate4096`, `b4x25_cmd_ack_retrieve`). No
-  run or check was shortened.
-- Coverage over the top-level runs (`make coverage-report` in CI): lines 98.2 %, branches 96.2 %, and 12
-  of 25 cover points hit over 196 runs. Every unit reaches 90 % of lines and branches, the lowest being
+- `.ci/run` on a clean clone took 52 minutes on the 8-core machine (225 CPU minutes), against the aim of
+  half an hour, while two `flt_toe` syntheses shared the machine; the last run on an otherwise idle
+  machine took 40 minutes. The top-level bench takes most of it, and its longest runs take 6 to 11 minutes
+  each (`b100_slow_window4096_s14`, `b100_rx_rate4096`, `b4x25_cmd_ack_retrieve`). No run or check was
+  shortened.
+- Coverage over the top-level runs (`make coverage-report` in CI): lines 98.2 %, branches 96.3 %, and 12
+  of 25 cover points hit over 199 runs. Every unit reaches 90 % of lines and branches, the lowest being
   `top` at 92.9 % and `conn` at 93.4 % of branches and `frag` at 93.9 % of lines. `frag`, `ooo` and `top` are
   listed in `dv/known_failures.txt` for the cover points no run reaches (`coverage/<unit>:points`), which
   waives nothing else. Constant functions that only elaboration runs are left out

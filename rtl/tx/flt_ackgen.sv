@@ -270,25 +270,53 @@ module flt_ackgen #(
     logic                        ts_on;     // from the template
   } track_t;
 
-  function automatic track_t follow(track_t track);
+  typedef struct packed {
+    logic        drop;
+    logic        raise;
+    logic        path;
+    logic        ts_raise;
+    logic [31:0] ts_val;
+  } hit_t;
+
+  function automatic hit_t hit_of(flt_ackgen_pkg::ack_fields_t fields);
+    // Only the flags and the path are read
+    // verilator lint_off UNUSEDSIGNAL
     flt_ackgen_pkg::passed_t    result;
+    // verilator lint_on UNUSEDSIGNAL
     flt_ackgen_pkg::ts_passed_t ts_result;
-    result = flt_ackgen_pkg::passed(track.fields, departed_valid_q, departed_conn_q, departed_ack_q,
+    hit_t                       hit;
+    result = flt_ackgen_pkg::passed(fields, departed_valid_q, departed_conn_q, departed_ack_q,
                                     departed_window_q);
-    ts_result = flt_ackgen_pkg::ts_passed(track.fields, departed_ts_valid_q, departed_conn_q,
+    ts_result = flt_ackgen_pkg::ts_passed(fields, departed_ts_valid_q, departed_conn_q,
                                           departed_ts_q);
-    if (result.raise) begin
-      track.fields.ack    = result.ack;
-      track.fields.window = result.window;
+    hit.drop     = result.drop;
+    hit.raise    = result.raise;
+    hit.path     = result.path;
+    hit.ts_raise = ts_result.raise;
+    hit.ts_val   = ts_result.ts_val;
+    return hit;
+  endfunction
+
+  // The ACK fields of a raise come from the records given, those of the
+  // compare or, in the frame queue, the same records a cycle later
+  function automatic track_t apply(track_t track, hit_t hit, seq_t [1:0] ack,
+                                   logic [1:0][15:0] window, logic [1:0][15:0] part);
+    if (hit.raise) begin
+      track.fields.ack    = ack[hit.path];
+      track.fields.window = window[hit.path];
       track.raised        = 1'b1;
-      track.part          = departed_part_q[result.path];
+      track.part          = part[hit.path];
     end
-    if (ts_result.raise) begin
-      track.fields.ts_val = ts_result.ts_val;
+    if (hit.ts_raise) begin
+      track.fields.ts_val = hit.ts_val;
       track.raised        = 1'b1;
     end
-    if (result.drop) track.drop = 1'b1;
+    if (hit.drop) track.drop = 1'b1;
     return track;
+  endfunction
+
+  function automatic track_t follow(track_t track);
+    return apply(track, hit_of(track.fields), departed_ack_q, departed_window_q, departed_part_q);
   endfunction
 
   function automatic track_t track_of(ack_req_t request, logic drop);
@@ -428,14 +456,6 @@ module flt_ackgen #(
   // the departures of one connection never go back.
   // The ACK fields of a raise are taken from the records a cycle later, so
   // the compare result does not fan out to them.
-  typedef struct packed {
-    logic        drop;
-    logic        raise;
-    logic        path;
-    logic        ts_raise;
-    logic [31:0] ts_val;
-  } hit_t;
-
   seq_t [1:0]       applied_ack_q;
   logic [1:0][15:0] applied_window_q;
   logic [1:0][15:0] applied_part_q;
@@ -445,40 +465,6 @@ module flt_ackgen #(
     applied_window_q <= departed_window_q;
     applied_part_q   <= departed_part_q;
   end
-
-  function automatic hit_t hit_of(flt_ackgen_pkg::ack_fields_t fields);
-    // Only the flags and the path are read
-    // verilator lint_off UNUSEDSIGNAL
-    flt_ackgen_pkg::passed_t    result;
-    // verilator lint_on UNUSEDSIGNAL
-    flt_ackgen_pkg::ts_passed_t ts_result;
-    hit_t                       hit;
-    result = flt_ackgen_pkg::passed(fields, departed_valid_q, departed_conn_q, departed_ack_q,
-                                    departed_window_q);
-    ts_result = flt_ackgen_pkg::ts_passed(fields, departed_ts_valid_q, departed_conn_q,
-                                          departed_ts_q);
-    hit.drop     = result.drop;
-    hit.raise    = result.raise;
-    hit.path     = result.path;
-    hit.ts_raise = ts_result.raise;
-    hit.ts_val   = ts_result.ts_val;
-    return hit;
-  endfunction
-
-  function automatic track_t apply(track_t track, hit_t hit);
-    if (hit.raise) begin
-      track.fields.ack    = applied_ack_q[hit.path];
-      track.fields.window = applied_window_q[hit.path];
-      track.raised        = 1'b1;
-      track.part          = applied_part_q[hit.path];
-    end
-    if (hit.ts_raise) begin
-      track.fields.ts_val = hit.ts_val;
-      track.raised        = 1'b1;
-    end
-    if (hit.drop) track.drop = 1'b1;
-    return track;
-  endfunction
 
   // A raised frame gets its checksum in two steps, a plain sum of the sum
   // without the ACK fields and TSval, the ACK part and the TSval halves, then
@@ -524,7 +510,8 @@ module flt_ackgen #(
         next_hit[i]   = '0;
         next_wait[i]  = queued_wait_q[i];
       end else begin
-        next_track[i] = apply(queued_q[i], queued_hit_q[i]);
+        next_track[i] = apply(queued_q[i], queued_hit_q[i], applied_ack_q, applied_window_q,
+                              applied_part_q);
         next_hit[i]   = hit_of(queued_q[i].fields);
         if (queued_hit_q[i].raise || queued_hit_q[i].ts_raise) next_wait[i] = 2'd2;
         else if (queued_wait_q[i] != '0) next_wait[i] = queued_wait_q[i] - 1'b1;

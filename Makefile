@@ -10,7 +10,7 @@ export TMPDIR ?= /tmp
 # Verilator compiles its runtime once per testbench build; ccache shares those objects
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache,)
 
-.PHONY: all ci lint lint-header test elab model coverage coverage-report formal mutants mutants-draw synth clean \
+.PHONY: all ci lint lint-header test elab model coverage coverage-report formal mutants mutants-draw synth pnr clean \
   $(addprefix test-,$(notdir $(UNIT_DIRS))) $(addprefix check-,$(CI_CHECKS))
 
 all: lint test elab
@@ -90,6 +90,28 @@ $(addprefix synth-,$(SYNTH_RUNS)): synth-%:
 	rm -rf $(SYNTH_OUT)/$* && mkdir -p $(SYNTH_OUT)/$*
 	cd $(SYNTH_OUT)/$* && $(SYNTH_FLOW) synth >flow.log 2>&1 && \
 	  $(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing >>flow.log 2>&1
+
+# LAYOUT (outside CI)
+# Every run of the synthesis list goes through the whole ASAP7 flow at 1/16
+# size, PNR_JOBS runs at a time with PNR_CORES threads each. A run fails on an
+# unrouted net, a router DRC violation, or negative setup or hold slack at
+# either corner after extraction.
+PNR_RUNS ?= $(SYNTH_RUNS)
+PNR_JOBS ?= 2
+PNR_CORES ?= 4
+PNR_OUT ?= $(CURDIR)/build/pnr
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  UNIT=$(firstword $(subst -, ,$*)) BUILD=$(lastword $(subst -, ,$*)) SIZE=small NUM_CORES=$(PNR_CORES)
+
+pnr:
+	-$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_RUNS))
+	python3 syn/pnr_summary.py $(PNR_OUT) $(PNR_RUNS)
+
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*
+	cd $(PNR_OUT)/$* && $(PNR_FLOW) finish >flow.log 2>&1 && \
+	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check >>flow.log 2>&1
 
 # COVERAGE
 # Line, branch and cover-point figures of each RTL unit over the top-level testbench's runs. That bench's

@@ -95,12 +95,13 @@ $(addprefix synth-,$(SYNTH_RUNS)): synth-%:
 # Every run of the synthesis list goes through the whole ASAP7 flow at 1/16
 # size, PNR_JOBS runs at a time with PNR_CORES threads each. A run fails on an
 # unrouted net, a router DRC violation, or negative setup or hold slack at
-# either corner after extraction.
+# either corner after extraction. The flow's steps must run one at a time, so
+# its make gets -j1 whatever the outer one has.
 PNR_RUNS ?= $(SYNTH_RUNS)
 PNR_JOBS ?= 2
 PNR_CORES ?= 4
 PNR_OUT ?= $(CURDIR)/build/pnr
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+PNR_FLOW = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   UNIT=$(firstword $(subst -, ,$*)) BUILD=$(lastword $(subst -, ,$*)) SIZE=small NUM_CORES=$(PNR_CORES)
 
 pnr:

@@ -73,7 +73,7 @@ include model/Makefile.inc
 # build. The others give the same netlist in both builds. The flt_toe run takes
 # the rest of the design with every other unit top emptied.
 SYNTH_UNITS ?= flt_conn flt_bufmgr flt_ackgen flt_lookup flt_rx_parse flt_egress flt_axi \
-  flt_ctrl_regs flt_ctrl_cmd flt_place flt_ooo flt_frag flt_tso flt_rtx flt_sched flt_toe
+  flt_ctrl_regs flt_ctrl_cmd flt_place flt_ooo flt_frag flt_tso flt_tso_retx flt_rtx flt_sched flt_toe
 SYNTH_PORT_UNITS := flt_rx_parse flt_bufmgr flt_egress flt_ctrl_regs flt_place flt_sched flt_toe
 SYNTH_RUNS ?= $(addsuffix -100g,$(SYNTH_UNITS)) $(addsuffix -4x25g,$(filter $(SYNTH_PORT_UNITS),$(SYNTH_UNITS)))
 SYNTH_JOBS ?= 3
@@ -96,12 +96,13 @@ $(addprefix synth-,$(SYNTH_RUNS)): synth-%:
 # size, PNR_JOBS runs at a time with PNR_CORES threads each. A run fails on an
 # unrouted net, a router DRC violation, or negative setup or hold slack at
 # either corner after extraction. The flow's steps must run one at a time, so
-# its make gets -j1 whatever the outer one has.
+# its make gets -j1 whatever the outer one has, and syn/flow_rules.mk names
+# the steps that write two of its timing constraint files.
 PNR_RUNS ?= $(SYNTH_RUNS)
 PNR_JOBS ?= 2
 PNR_CORES ?= 4
 PNR_OUT ?= $(CURDIR)/build/pnr
-PNR_FLOW = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+PNR_FLOW = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile -f $(CURDIR)/syn/flow_rules.mk DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   UNIT=$(firstword $(subst -, ,$*)) BUILD=$(lastword $(subst -, ,$*)) SIZE=small NUM_CORES=$(PNR_CORES)
 
 pnr:

@@ -22,6 +22,7 @@ UNIT_FILES_flt_place     = rtl/place/flt_place.f
 UNIT_FILES_flt_ooo       = rtl/ooo/flt_ooo.f
 UNIT_FILES_flt_frag      = rtl/frag/flt_frag.f
 UNIT_FILES_flt_tso       = rtl/tso/flt_tso.f
+UNIT_FILES_flt_tso_retx  = rtl/tso/flt_tso.f
 UNIT_FILES_flt_rtx       = rtl/rtx/flt_rtx.f
 UNIT_FILES_flt_sched     = rtl/rtx/flt_rtx_pkg.sv rtl/tso/flt_tso_pkg.sv rtl/sched/flt_sched.f
 UNIT_FILES_flt_toe       = rtl/flt_toe.f
@@ -30,13 +31,22 @@ ifeq ($(UNIT_FILES_$(UNIT)),)
   $(error UNIT $(UNIT) has no file list in syn/config.mk)
 endif
 
+# INSTANCE PARAMETERS
+# A unit runs with the parameters that flt_toe gives its instance, besides CFG.
+# flt_tso has two instances in flt_tso_pair, and flt_tso_retx is the
+# retransmission path with its smaller buffer.
+UNIT_TOP_flt_tso_retx    = flt_tso
+UNIT_PARAMS_flt_tso_retx = BUF_BEATS 512
+UNIT_PARAMS_flt_axi      = N_WR 3 N_RD 5 WR_AFTER_READS 3'b010 RD_BEFORE_WRITES 5'b01100
+UNIT_PARAMS_flt_sched    = SACK_SKIP 1'b1
+
 # TOP LEVEL
 # The flt_toe run takes the glue and the modules under no unit top. The unit
 # tops are emptied there, because each has its own run. The flow's own
 # SYNTH_BLACKBOXES is not used, because slang refuses a black box with type
 # parameters and OpenROAD wants a LEF view of each box.
 ifeq ($(UNIT),flt_toe)
-  export UNIT_BOXES = $(filter-out flt_toe,$(patsubst UNIT_FILES_%,%,$(filter UNIT_FILES_%,$(.VARIABLES))))
+  export UNIT_BOXES = $(filter-out flt_toe flt_tso_retx,$(patsubst UNIT_FILES_%,%,$(filter UNIT_FILES_%,$(.VARIABLES))))
   export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/unit_boxes.tcl
 endif
 
@@ -52,7 +62,7 @@ endif
 
 # DESIGN
 export PLATFORM         = asap7
-export DESIGN_NAME      = $(UNIT)
+export DESIGN_NAME      = $(or $(UNIT_TOP_$(UNIT)),$(UNIT))
 export DESIGN_NICKNAME  = $(UNIT)_$(BUILD)_$(SIZE)
 # A file list may name another with -f, a unit may add single files ahead of
 # its list, and a file named twice is read once
@@ -63,7 +73,7 @@ FILE_LIST_EXPAND = expand() { while read -r word path; do \
   done | awk '!seen[$$0]++'
 export VERILOG_FILES    = $(addprefix $(REPO_DIR)/,$(shell cd $(REPO_DIR) && \
   $(call FILE_LIST_EXPAND,rtl/common.f $(UNIT_FILES_$(UNIT)))))
-export VERILOG_TOP_PARAMS = CFG $(CFG_$(BUILD)_$(SIZE))
+export VERILOG_TOP_PARAMS = CFG $(CFG_$(BUILD)_$(SIZE)) $(UNIT_PARAMS_$(UNIT))
 export VERILOG_DEFINES  = -D FLT_SYNTH_MACROS
 export SDC_FILE         = $(SYN_DIR)/constraints.sdc
 
@@ -103,3 +113,8 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# PINS
+# Unit ports run to several thousand bits, so pins take two layers each way.
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7

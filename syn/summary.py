@@ -14,6 +14,10 @@ WORST = re.compile(r"^worst slack (max|min) (-?[\d.]+)$", re.MULTILINE)
 OUTPUT_PIN = re.compile(r"^\s+\d+\s+[-\d.]+\s+[-\d.]+\s+[v^]\s+\S+\s+\((\w+)\)")
 NOT_LOGIC = re.compile(r"^(DFF|ASYNC_DFF|DHL|DLL|BUF|HB\d|fake|in$)")
 
+# Runs whose top module has another name, and the runs that stand for the instances of one module
+TOPS = {"flt_tso_retx": "flt_tso"}
+INSTANCE_RUNS = {"flt_tso": ["flt_tso", "flt_tso_retx"]}
+
 # Checks by path delay and group, as the report names them
 CHECKS = {("max", "clk"): "setup", ("min", "clk"): "hold",
           ("max", "asynchronous"): "recovery", ("min", "asynchronous"): "removal"}
@@ -88,7 +92,7 @@ def main():
         unit, build = run.rsplit("-", 1)
         reports = root / run / "reports" / "asap7" / f"{unit}_{build}_full" / "base"
         try:
-            cells, area, macros, units = read_stat(reports / "synth_stat.txt", unit)
+            cells, area, macros, units = read_stat(reports / "synth_stat.txt", TOPS.get(unit, unit))
             slacks, worst, path = read_timing(reports / "synth_timing.rpt")
         except (OSError, ValueError) as error:
             print(f"FAIL {run}: {error}")
@@ -117,15 +121,21 @@ def main():
         cells, area, macro_total, instances = results[("flt_toe", build)]
         macro_total = dict(macro_total)
         missing = []
-        for unit, count in sorted(instances.items()):
-            result = results.get((unit, build), results.get((unit, "100g")))
-            if not result:
-                missing.append(unit)
+        for module, count in sorted(instances.items()):
+            runs = INSTANCE_RUNS.get(module, [module])
+            if len(runs) != count and len(runs) > 1:
+                missing.append(f"{module} (instances do not match its runs)")
                 continue
-            cells += count * result[0]
-            area += count * result[1]
-            for name, number in result[2].items():
-                macro_total[name] = macro_total.get(name, 0) + count * number
+            for unit in runs:
+                result = results.get((unit, build), results.get((unit, "100g")))
+                if not result:
+                    missing.append(unit)
+                    continue
+                number = count if len(runs) == 1 else 1
+                cells += number * result[0]
+                area += number * result[1]
+                for name, macros in result[2].items():
+                    macro_total[name] = macro_total.get(name, 0) + number * macros
         if missing:
             print(f"total {build} leaves out units without a run: {' '.join(missing)}")
         macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macro_total.items()))

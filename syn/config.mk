@@ -114,6 +114,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# TIMING REPAIR
+export PRE_CTS_TCL          = $(SYN_DIR)/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/repair.tcl
+
 # PINS
 # Unit ports run to several thousand bits, so pins take two layers each way.
 export IO_PLACER_H      = M4 M6

@@ -45,7 +45,8 @@ size for layout, unit by unit.
 | `make model` | the Murphi protocol models, outside CI (needs Debian's `rumur`) |
 | `make formal` | SymbiYosys proofs of the FIFOs at small sizes |
 | `make coverage` | the top-level testbench and a per-unit line, branch and cover-point report against 90%; the bench's builds always count coverage, so in CI `make coverage-report` reads the test runs' data |
-| `make synth` | the 15 unit tops and the rest of `flt_toe` (with those units emptied) at full size through the ASAP7 flow's synthesis and a timing report; any negative setup, hold, recovery or removal slack fails it; outside CI (needs `$FLOW_HOME`) |
+| `make synth` | the 15 unit tops, the retransmission instance of `flt_tso` and the rest of `flt_toe` (with those units emptied) at full size through the ASAP7 flow's synthesis and a timing report; any negative setup, hold, recovery or removal slack fails it; outside CI (needs `$FLOW_HOME`) |
+| `make pnr` | the same runs at 1/16 size through the whole ASAP7 flow, unit by unit (doc/layout.rst); an unrouted net, a router DRC violation or negative setup or hold slack at either corner fails it; outside CI |
 | `make test-<bench>` | one testbench of `dv/unit/`, for example `make test-toe` |
 | `make ci` | lint, elab, test, coverage, formal and mutants side by side, as `.ci/run` calls it; the closing report gives one verdict a check, and a check that left none fails |
 

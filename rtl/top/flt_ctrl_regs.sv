@@ -151,24 +151,37 @@ module flt_ctrl_regs
   logic full_strobe;
   logic counter_window;
   logic [CounterIndexBits-1:0] counter_index;
-  logic [ApbAddrBits-1:0] word_addr;
+  logic [ApbAddrBits-1:0] setup_addr;
+  logic [ApbAddrBits-1:0] access_addr_q;
+
+  // The access decodes the address from a flop to keep paddr_i off the read data path. APB holds
+  // paddr_i from the setup phase to the end of the access, so the flop taken while psel_i is high
+  // always holds the address of the access.
+  assign setup_addr = {paddr_i[ApbAddrBits-1:2], 2'b00};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_addr_q <= '0;
+    end else if (psel_i) begin
+      access_addr_q <= setup_addr;
+    end
+  end
 
   assign access = psel_i && penable_i && pready_o;
   assign write_access = access && pwrite_i;
   assign read_access = access && !pwrite_i;
   assign full_strobe = &pstrb_i;
-  assign word_addr = {paddr_i[ApbAddrBits-1:2], 2'b00};
-  assign counter_window = (word_addr >= AddrCounterBase) && (word_addr < AddrCounterEnd);
-  assign counter_index = CounterIndexBits'((word_addr - AddrCounterBase) >> 2);
+  assign counter_window = (access_addr_q >= AddrCounterBase) && (access_addr_q < AddrCounterEnd);
+  assign counter_index = CounterIndexBits'((access_addr_q - AddrCounterBase) >> 2);
 
   // The bitmap word is looked up in the setup phase, so it is ready for the access phase. The window
   // keeps its full size in the reduced builds, where the words past the bitmap read as zero.
   logic quar_window;
   logic quar_in_range;
 
-  assign quar_window   = (word_addr >= AddrQuarBase) && (word_addr < AddrQuarEnd);
-  assign quar_in_range = word_addr < AddrQuarBase + ApbAddrBits'(4 * (CFG.conn_count / 32));
-  assign quar_index_o  = QuarIndexBits'((word_addr - AddrQuarBase) >> 2);
+  assign quar_window   = (access_addr_q >= AddrQuarBase) && (access_addr_q < AddrQuarEnd);
+  assign quar_in_range = access_addr_q < AddrQuarBase + ApbAddrBits'(4 * (CFG.conn_count / 32));
+  assign quar_index_o  = QuarIndexBits'((setup_addr - AddrQuarBase) >> 2);
 
   // READY AFTER RESET
   // The flop clears with the reset, so an access started while the logic is in reset waits.
@@ -191,9 +204,9 @@ module flt_ctrl_regs
   logic     doorbell_in_range;
   logic     doorbell_write;
 
-  assign tail_window = (word_addr >= AddrSendTail) && (word_addr < AddrRxCredit);
-  assign credit_window = (word_addr >= AddrRxCredit) && (word_addr < AddrDoorbellEnd);
-  assign doorbell_id = word_addr[ConnBits+1:2];
+  assign tail_window = (access_addr_q >= AddrSendTail) && (access_addr_q < AddrRxCredit);
+  assign credit_window = (access_addr_q >= AddrRxCredit) && (access_addr_q < AddrDoorbellEnd);
+  assign doorbell_id = access_addr_q[ConnBits+1:2];
   assign doorbell_in_range = 32'(doorbell_id) < CFG.conn_count;
   assign doorbell_write = psel_i && penable_i && ready_q && pwrite_i && full_strobe && doorbell_in_range;
 
@@ -209,14 +222,14 @@ module flt_ctrl_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctr_settle_q <= '0;
-    end else if (write_access && full_strobe && word_addr == AddrConnCtrSel) begin
+    end else if (write_access && full_strobe && access_addr_q == AddrConnCtrSel) begin
       ctr_settle_q <= 2'd3;
     end else if (ctr_settle_q != '0) begin
       ctr_settle_q <= ctr_settle_q - 2'd1;
     end
   end
 
-  assign ctr_wait = psel_i && !pwrite_i && word_addr == AddrConnCtrData && ctr_settle_q != '0;
+  assign ctr_wait = psel_i && !pwrite_i && access_addr_q == AddrConnCtrData && ctr_settle_q != '0;
 
   assign pready_o = ready_q && !(send_tail_valid_o && !send_tail_ready_i) && !(credit_valid_o && !credit_ready_i)
       && !ctr_wait;
@@ -273,9 +286,9 @@ module flt_ctrl_regs
   end
 
   // Ring blocks are 32 bytes apart from 0x040. The command ring keeps its base and size once enabled.
-  assign ring_index = 3'((word_addr - AddrCmdRing) >> 5);
-  assign ring_field = word_addr & 16'h001F;
-  assign ring_write = write_access && full_strobe && word_addr >= AddrCmdRing && word_addr < AddrCounterBase
+  assign ring_index = 3'((access_addr_q - AddrCmdRing) >> 5);
+  assign ring_field = access_addr_q & 16'h001F;
+  assign ring_write = write_access && full_strobe && access_addr_q >= AddrCmdRing && access_addr_q < AddrCounterBase
       && ring_field <= RingCons;
   assign ring_frozen = ring_index == 3'(RingCmd) && enabled_once_q;
   assign host_count_field = (ring_index == 3'(RingCc) || ring_index == 3'(RingRc)) ? ring_field == RingCons :
@@ -300,7 +313,7 @@ module flt_ctrl_regs
           default: if (host_count_field) host_count_q[ring_index] <= pwdata_i;
         endcase
       end
-      if (write_access && full_strobe && word_addr == AddrConnCtrSel) begin
+      if (write_access && full_strobe && access_addr_q == AddrConnCtrSel) begin
         ctr_conn_q  <= pwdata_i[ConnBits-1:0];
         ctr_index_q <= pwdata_i[19:16];
       end
@@ -329,12 +342,12 @@ module flt_ctrl_regs
       rto_max_q <= RtoBits'(60_000_000);
       irq_mask_q <= '0;
     end else begin
-      if (write_access && full_strobe && word_addr == AddrCtrl && pwdata_i[0] && !enable_refused) begin
+      if (write_access && full_strobe && access_addr_q == AddrCtrl && pwdata_i[0] && !enable_refused) begin
         enable_q <= 1'b1;
         enabled_once_q <= 1'b1;
       end
       if (config_write) begin
-        unique case (word_addr)
+        unique case (access_addr_q)
           AddrPool0: pool_count_q[0] <= pwdata_i[BufBits:0];
           AddrPool1: pool_count_q[1] <= pwdata_i[BufBits:0];
           AddrPool2: pool_count_q[2] <= pwdata_i[BufBits:0];
@@ -347,7 +360,7 @@ module flt_ctrl_regs
         endcase
       end
       if (write_access && full_strobe) begin
-        unique case (word_addr)
+        unique case (access_addr_q)
           AddrAdmit: admit_q <= pwdata_i[2:0];
           AddrFragTimeout: frag_timeout_q <= pwdata_i[15:0];
           AddrIrqModCount: irq_mod_count_q <= pwdata_i[15:0];
@@ -370,9 +383,9 @@ module flt_ctrl_regs
   logic [ ErrCauses-1:0] err_clear;
   logic [IrqSources-1:0] irq_set;
 
-  assign irq_clear = (write_access && full_strobe && word_addr == AddrIrqStatus)
+  assign irq_clear = (write_access && full_strobe && access_addr_q == AddrIrqStatus)
       ? pwdata_i[IrqSources-1:0] : '0;
-  assign err_clear = (write_access && full_strobe && word_addr == AddrErrCause)
+  assign err_clear = (write_access && full_strobe && access_addr_q == AddrErrCause)
       ? pwdata_i[ErrCauses-1:0] : '0;
   assign irq_set = irq_event_i;
 
@@ -477,7 +490,7 @@ module flt_ctrl_regs
     decode_hit = 1'b1;
     read_only = 1'b0;
     write_refused = 1'b0;
-    unique case (word_addr)
+    unique case (access_addr_q)
       AddrId: begin
         read_data = IdValue;
         read_only = 1'b1;
@@ -550,7 +563,7 @@ module flt_ctrl_regs
         read_only = 1'b1;
       end
       default: begin
-        if (word_addr >= AddrCmdRing && word_addr < AddrCounterBase && ring_field <= RingCons) begin
+        if (access_addr_q >= AddrCmdRing && access_addr_q < AddrCounterBase && ring_field <= RingCons) begin
           unique case (ring_field)
             RingBaseLo: read_data = ring_base_lo_q[ring_index];
             RingBaseHi: read_data = ring_base_hi_q[ring_index];
@@ -633,6 +646,10 @@ module flt_ctrl_regs
 `ifndef SYNTHESIS
   a_penable_after_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
+
+  a_access_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && ready_q |-> access_addr_q == setup_addr);
 
   a_stable_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

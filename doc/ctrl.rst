@@ -463,11 +463,13 @@ Registers
 The register map itself is in the interface specification. The points below
 are how ``flt_ctrl_regs`` implements the parts that the map leaves open.
 
-- The address is registered in every cycle that ``psel`` is high, and the
-  access phase decodes that register, not ``paddr``. APB holds the address
-  from the setup phase to the end of the access, so the result is the same,
-  and the read data path starts at a flop. Only ``quar_index_o`` is taken
-  from ``paddr`` in the setup phase.
+- The address is decoded in the setup phase into one select bit per
+  readable word and the flags that ``pslverr`` needs, and these are
+  registered with the address in every cycle that ``psel`` is high. APB
+  holds the address from the setup phase to the end of the access, so the
+  access phase sees the same decode, and its read data is only the selected
+  register gated onto ``prdata``. The values are those of the access cycle.
+  ``quar_index_o`` is driven from ``paddr`` in the setup phase.
 - The six ring blocks sit 32 bytes apart from 0x040. ``CMD_BASE_LO``,
   ``CMD_BASE_HI`` and ``CMD_SIZE`` keep their values once ``CTRL.ENABLE`` is
   set. The other rings' base and size registers stay writable, as the map

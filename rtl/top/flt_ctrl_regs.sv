@@ -149,14 +149,12 @@ module flt_ctrl_regs
   logic write_access;
   logic read_access;
   logic full_strobe;
-  logic counter_window;
-  logic [CounterIndexBits-1:0] counter_index;
   logic [ApbAddrBits-1:0] setup_addr;
   logic [ApbAddrBits-1:0] access_addr_q;
 
-  // The access decodes the address from a flop to keep paddr_i off the read data path. APB holds
-  // paddr_i from the setup phase to the end of the access, so the flop taken while psel_i is high
-  // always holds the address of the access.
+  // The access decodes the address from flops to keep paddr_i off the paths to the APB outputs. APB
+  // holds paddr_i from the setup phase to the end of the access, so flops taken while psel_i is high
+  // always hold the address of the access.
   assign setup_addr = {paddr_i[ApbAddrBits-1:2], 2'b00};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -171,17 +169,182 @@ module flt_ctrl_regs
   assign write_access = access && pwrite_i;
   assign read_access = access && !pwrite_i;
   assign full_strobe = &pstrb_i;
-  assign counter_window = (access_addr_q >= AddrCounterBase) && (access_addr_q < AddrCounterEnd);
-  assign counter_index = CounterIndexBits'((access_addr_q - AddrCounterBase) >> 2);
 
-  // The bitmap word is looked up in the setup phase, so it is ready for the access phase. The window
-  // keeps its full size in the reduced builds, where the words past the bitmap read as zero.
-  logic quar_window;
-  logic quar_in_range;
+  // The bitmap word is looked up in the setup phase, so it is ready for the access phase
+  assign quar_index_o = QuarIndexBits'((setup_addr - AddrQuarBase) >> 2);
 
-  assign quar_window   = (access_addr_q >= AddrQuarBase) && (access_addr_q < AddrQuarEnd);
-  assign quar_in_range = access_addr_q < AddrQuarBase + ApbAddrBits'(4 * (CFG.conn_count / 32));
-  assign quar_index_o  = QuarIndexBits'((setup_addr - AddrQuarBase) >> 2);
+  // READ SELECT
+  // One select bit a readable word, decoded in the setup phase and registered with the flags of the
+  // access, so the access phase only gates register values onto prdata_o.
+  typedef enum int unsigned {
+    WordId,
+    WordBuild,
+    WordCtrl,
+    WordStatus,
+    WordPool0,
+    WordPool1,
+    WordPool2,
+    WordAdmit,
+    WordTick,
+    WordFragTimeout,
+    WordIrqModCount,
+    WordIrqModTime,
+    WordIrqStatus,
+    WordIrqMask,
+    WordErrCause,
+    WordTsDiv,
+    WordTxQuantum,
+    WordPersistTicks,
+    WordDackTicks,
+    WordChallengeLimit,
+    WordRtoInitial,
+    WordRtoMin,
+    WordRtoMax,
+    WordQuarCount,
+    WordScrubPasses,
+    WordScrubCorrected,
+    WordScrubUncorrectable,
+    WordAuditSweeps,
+    WordAuditChecked,
+    WordAuditReturned,
+    WordConnCtrSel,
+    WordConnCtrData,
+    FixedWords
+  } word_e;
+
+  localparam logic [ApbAddrBits-1:0] FixedAddr[FixedWords] = '{
+      AddrId,
+      AddrBuild,
+      AddrCtrl,
+      AddrStatus,
+      AddrPool0,
+      AddrPool1,
+      AddrPool2,
+      AddrAdmit,
+      AddrTick,
+      AddrFragTimeout,
+      AddrIrqModCount,
+      AddrIrqModTime,
+      AddrIrqStatus,
+      AddrIrqMask,
+      AddrErrCause,
+      AddrTsDiv,
+      AddrTxQuantum,
+      AddrPersistTicks,
+      AddrDackTicks,
+      AddrChallengeLimit,
+      AddrRtoInitial,
+      AddrRtoMin,
+      AddrRtoMax,
+      AddrQuarCount,
+      AddrScrubPasses,
+      AddrScrubCorrected,
+      AddrScrubUncorrectable,
+      AddrAuditSweeps,
+      AddrAuditChecked,
+      AddrAuditReturned,
+      AddrConnCtrSel,
+      AddrConnCtrData
+  };
+
+  localparam logic [FixedWords-1:0] FixedReadOnly = (FixedWords)'(
+      (1 << WordId) | (1 << WordBuild) | (1 << WordStatus) | (1 << WordQuarCount)
+      | (1 << WordScrubPasses) | (1 << WordScrubCorrected) | (1 << WordScrubUncorrectable)
+      | (1 << WordAuditSweeps) | (1 << WordAuditChecked) | (1 << WordAuditReturned)
+      | (1 << WordConnCtrData));
+
+  localparam int unsigned RingFields = 5;  // BASE_LO, BASE_HI, SIZE, PROD, CONS
+  localparam int unsigned WordRing = FixedWords;
+  localparam int unsigned WordCounter = WordRing + Rings * RingFields;
+  localparam int unsigned WordQuar = WordCounter + GlobalCounters;
+  localparam int unsigned ReadWords = WordQuar + 1;
+
+  logic [ReadWords-1:0] read_select;
+  logic [ReadWords-1:0] read_select_q;
+  logic setup_hit;
+  logic setup_read_only;
+  logic setup_ring_word;
+  logic [2:0] setup_ring_index;
+  logic [ApbAddrBits-1:0] setup_ring_field;
+  logic setup_host_count_field;
+  logic setup_counter_window;
+  logic [CounterIndexBits-1:0] setup_counter_index;
+  logic setup_quar_window;
+  logic setup_tail_window;
+  logic setup_credit_window;
+  logic setup_doorbell_in_range;
+
+  assign setup_ring_index = 3'((setup_addr - AddrCmdRing) >> 5);
+  assign setup_ring_field = setup_addr & 16'h001F;
+  assign setup_ring_word = setup_addr >= AddrCmdRing && setup_addr < AddrCounterBase
+      && setup_ring_field <= RingCons;
+  assign setup_host_count_field = (setup_ring_index == 3'(RingCc) || setup_ring_index == 3'(RingRc))
+      ? setup_ring_field == RingCons : setup_ring_field == RingProd;
+  assign setup_counter_window = (setup_addr >= AddrCounterBase) && (setup_addr < AddrCounterEnd);
+  assign setup_counter_index = CounterIndexBits'((setup_addr - AddrCounterBase) >> 2);
+  assign setup_quar_window = (setup_addr >= AddrQuarBase) && (setup_addr < AddrQuarEnd);
+  assign setup_tail_window = (setup_addr >= AddrSendTail) && (setup_addr < AddrRxCredit);
+  assign setup_credit_window = (setup_addr >= AddrRxCredit) && (setup_addr < AddrDoorbellEnd);
+  assign setup_doorbell_in_range = 32'(setup_addr[ConnBits+1:2]) < CFG.conn_count;
+
+  // The QUARANTINE window keeps its full size in the reduced builds, where the words past the
+  // bitmap read as zero
+  always_comb begin
+    read_select = '0;
+    setup_hit = 1'b0;
+    setup_read_only = 1'b0;
+    for (int word = 0; word < FixedWords; word++) begin
+      if (setup_addr == FixedAddr[word]) begin
+        read_select[word] = 1'b1;
+        setup_hit = 1'b1;
+        setup_read_only = FixedReadOnly[word];
+      end
+    end
+    if (setup_ring_word) begin
+      read_select[WordRing+RingFields*setup_ring_index+32'(setup_ring_field>>2)] = 1'b1;
+      setup_hit = 1'b1;
+      setup_read_only = setup_ring_field >= RingProd && !setup_host_count_field;
+    end
+    if (setup_counter_window) begin
+      if (32'(setup_counter_index) < GlobalCounters) begin
+        read_select[WordCounter+32'(setup_counter_index)] = 1'b1;
+      end
+      setup_hit = 1'b1;
+      setup_read_only = 1'b1;
+    end
+    if (setup_quar_window) begin
+      read_select[WordQuar] = setup_addr < AddrQuarBase + ApbAddrBits'(4 * (CFG.conn_count / 32));
+      setup_hit = 1'b1;
+      setup_read_only = 1'b1;
+    end
+    if (setup_tail_window || setup_credit_window) begin
+      setup_hit = 1'b1;
+    end
+  end
+
+  logic decode_hit_q;
+  logic read_only_q;
+  logic tail_window_q;
+  logic credit_window_q;
+  logic doorbell_in_range_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_select_q       <= '0;
+      decode_hit_q        <= 1'b0;
+      read_only_q         <= 1'b0;
+      tail_window_q       <= 1'b0;
+      credit_window_q     <= 1'b0;
+      doorbell_in_range_q <= 1'b0;
+    end else if (psel_i) begin
+      read_select_q       <= read_select;
+      decode_hit_q        <= setup_hit;
+      read_only_q         <= setup_read_only;
+      tail_window_q       <= setup_tail_window;
+      credit_window_q     <= setup_credit_window;
+      doorbell_in_range_q <= setup_doorbell_in_range;
+    end
+  end
 
   // READY AFTER RESET
   // The flop clears with the reset, so an access started while the logic is in reset waits.
@@ -198,21 +361,15 @@ module flt_ctrl_regs
   // DOORBELLS
   // A doorbell write is offered in its access phase and completes in the cycle the unit takes it.
   // Connections past CFG.conn_count exist only in the reduced builds and are refused.
-  logic     tail_window;
-  logic     credit_window;
   conn_id_t doorbell_id;
-  logic     doorbell_in_range;
   logic     doorbell_write;
 
-  assign tail_window = (access_addr_q >= AddrSendTail) && (access_addr_q < AddrRxCredit);
-  assign credit_window = (access_addr_q >= AddrRxCredit) && (access_addr_q < AddrDoorbellEnd);
   assign doorbell_id = access_addr_q[ConnBits+1:2];
-  assign doorbell_in_range = 32'(doorbell_id) < CFG.conn_count;
-  assign doorbell_write = psel_i && penable_i && ready_q && pwrite_i && full_strobe && doorbell_in_range;
+  assign doorbell_write = psel_i && penable_i && ready_q && pwrite_i && full_strobe && doorbell_in_range_q;
 
-  assign send_tail_valid_o = doorbell_write && tail_window;
+  assign send_tail_valid_o = doorbell_write && tail_window_q;
   assign send_tail_o = '{id: doorbell_id, value: pwdata_i};
-  assign credit_valid_o = doorbell_write && credit_window;
+  assign credit_valid_o = doorbell_write && credit_window_q;
   assign credit_o = '{id: doorbell_id, value: pwdata_i};
 
   // A CONN_CTR_DATA read waits until the counter unit has read the record a CONN_CTR_SEL write selected
@@ -229,7 +386,7 @@ module flt_ctrl_regs
     end
   end
 
-  assign ctr_wait = psel_i && !pwrite_i && access_addr_q == AddrConnCtrData && ctr_settle_q != '0;
+  assign ctr_wait = psel_i && !pwrite_i && read_select_q[WordConnCtrData] && ctr_settle_q != '0;
 
   assign pready_o = ready_q && !(send_tail_valid_o && !send_tail_ready_i) && !(credit_valid_o && !credit_ready_i)
       && !ctr_wait;
@@ -467,9 +624,8 @@ module flt_ctrl_regs
   end
 
   // READ DATA
+  logic [31:0] read_word[ReadWords];
   logic [31:0] read_data;
-  logic decode_hit;
-  logic read_only;
   logic write_refused;
   logic [31:0] build_word;
   logic [31:0] engine_count[Rings];
@@ -486,111 +642,69 @@ module flt_ctrl_regs
   };
 
   always_comb begin
-    read_data = '0;
-    decode_hit = 1'b1;
-    read_only = 1'b0;
-    write_refused = 1'b0;
-    unique case (access_addr_q)
-      AddrId: begin
-        read_data = IdValue;
-        read_only = 1'b1;
+    read_word[WordId] = IdValue;
+    read_word[WordBuild] = build_word;
+    read_word[WordCtrl] = {31'd0, enable_q};
+    read_word[WordStatus] = {29'd0, cmd_idle_i, cfg_error_i, init_done_i};
+    read_word[WordPool0] = 32'(pool_count_q[0]);
+    read_word[WordPool1] = 32'(pool_count_q[1]);
+    read_word[WordPool2] = 32'(pool_count_q[2]);
+    read_word[WordAdmit] = {29'd0, admit_q};
+    read_word[WordTick] = {16'd0, tick_q};
+    read_word[WordFragTimeout] = {16'd0, frag_timeout_q};
+    read_word[WordIrqModCount] = {16'd0, irq_mod_count_q};
+    read_word[WordIrqModTime] = {16'd0, irq_mod_time_q};
+    read_word[WordIrqStatus] = 32'(irq_status_view);
+    read_word[WordIrqMask] = 32'(irq_mask_q);
+    read_word[WordErrCause] = 32'(err_cause_q);
+    read_word[WordTsDiv] = {16'd0, ts_div_q};
+    read_word[WordTxQuantum] = 32'(tx_quantum_q);
+    read_word[WordPersistTicks] = persist_ticks_q;
+    read_word[WordDackTicks] = dack_ticks_q;
+    read_word[WordChallengeLimit] = challenge_limit_q;
+    read_word[WordRtoInitial] = 32'(rto_initial_q);
+    read_word[WordRtoMin] = 32'(rto_min_q);
+    read_word[WordRtoMax] = 32'(rto_max_q);
+    read_word[WordQuarCount] = 32'(quar_count_i);
+    read_word[WordScrubPasses] = scrub_passes_q;
+    read_word[WordScrubCorrected] = scrub_corrected_q;
+    read_word[WordScrubUncorrectable] = scrub_uncorrectable_q;
+    read_word[WordAuditSweeps] = audit_sweeps_q;
+    read_word[WordAuditChecked] = audit_checked_q;
+    read_word[WordAuditReturned] = audit_last_returned_q;
+    read_word[WordConnCtrSel] = {12'd0, ctr_index_q, 4'd0, ctr_conn_q};
+    read_word[WordConnCtrData] = conn_ctr_data_i;
+    for (int ring = 0; ring < Rings; ring++) begin
+      read_word[WordRing+RingFields*ring] = ring_base_lo_q[ring];
+      read_word[WordRing+RingFields*ring+1] = ring_base_hi_q[ring];
+      read_word[WordRing+RingFields*ring+2] = 32'(ring_size_q[ring]);
+      if (ring == RingCc || ring == RingRc) begin
+        read_word[WordRing+RingFields*ring+3] = engine_count[ring];
+        read_word[WordRing+RingFields*ring+4] = host_count_q[ring];
+      end else begin
+        read_word[WordRing+RingFields*ring+3] = host_count_q[ring];
+        read_word[WordRing+RingFields*ring+4] = engine_count[ring];
       end
-      AddrBuild: begin
-        read_data = build_word;
-        read_only = 1'b1;
-      end
-      AddrCtrl: begin
-        read_data = {31'd0, enable_q};
-        write_refused = enable_refused;
-      end
-      AddrStatus: begin
-        read_data = {29'd0, cmd_idle_i, cfg_error_i, init_done_i};
-        read_only = 1'b1;
-      end
-      AddrPool0: read_data = 32'(pool_count_q[0]);
-      AddrPool1: read_data = 32'(pool_count_q[1]);
-      AddrPool2: read_data = 32'(pool_count_q[2]);
-      AddrAdmit: read_data = {29'd0, admit_q};
-      AddrTick: read_data = {16'd0, tick_q};
-      AddrFragTimeout: read_data = {16'd0, frag_timeout_q};
-      AddrIrqModCount: read_data = {16'd0, irq_mod_count_q};
-      AddrIrqModTime: read_data = {16'd0, irq_mod_time_q};
-      AddrIrqStatus: read_data = 32'(irq_status_view);
-      AddrIrqMask: read_data = 32'(irq_mask_q);
-      AddrErrCause: read_data = 32'(err_cause_q);
-      AddrTsDiv: read_data = {16'd0, ts_div_q};
-      AddrTxQuantum: begin
-        read_data = 32'(tx_quantum_q);
-        write_refused = !quantum_legal;
-      end
-      AddrPersistTicks: read_data = persist_ticks_q;
-      AddrDackTicks: read_data = dack_ticks_q;
-      AddrChallengeLimit: read_data = challenge_limit_q;
-      AddrRtoInitial: read_data = 32'(rto_initial_q);
-      AddrRtoMin: read_data = 32'(rto_min_q);
-      AddrRtoMax: read_data = 32'(rto_max_q);
-      AddrQuarCount: begin
-        read_data = 32'(quar_count_i);
-        read_only = 1'b1;
-      end
-      AddrScrubPasses: begin
-        read_data = scrub_passes_q;
-        read_only = 1'b1;
-      end
-      AddrScrubCorrected: begin
-        read_data = scrub_corrected_q;
-        read_only = 1'b1;
-      end
-      AddrScrubUncorrectable: begin
-        read_data = scrub_uncorrectable_q;
-        read_only = 1'b1;
-      end
-      AddrAuditSweeps: begin
-        read_data = audit_sweeps_q;
-        read_only = 1'b1;
-      end
-      AddrAuditChecked: begin
-        read_data = audit_checked_q;
-        read_only = 1'b1;
-      end
-      AddrAuditReturned: begin
-        read_data = audit_last_returned_q;
-        read_only = 1'b1;
-      end
-      AddrConnCtrSel: read_data = {12'd0, ctr_index_q, 4'd0, ctr_conn_q};
-      AddrConnCtrData: begin
-        read_data = conn_ctr_data_i;
-        read_only = 1'b1;
-      end
-      default: begin
-        if (access_addr_q >= AddrCmdRing && access_addr_q < AddrCounterBase && ring_field <= RingCons) begin
-          unique case (ring_field)
-            RingBaseLo: read_data = ring_base_lo_q[ring_index];
-            RingBaseHi: read_data = ring_base_hi_q[ring_index];
-            RingSize:   read_data = 32'(ring_size_q[ring_index]);
-            default: begin
-              read_data = host_count_field ? host_count_q[ring_index] : engine_count[ring_index];
-              read_only = !host_count_field;
-            end
-          endcase
-        end else if (tail_window || credit_window) begin
-          read_data = '0;
-          write_refused = !doorbell_in_range;
-        end else if (counter_window) begin
-          read_data = (32'(counter_index) < GlobalCounters) ? counter_q[counter_index] : '0;
-          read_only = 1'b1;
-        end else if (quar_window) begin
-          read_data = quar_in_range ? quar_word_i : '0;
-          read_only = 1'b1;
-        end else begin
-          decode_hit = 1'b0;
-        end
-      end
-    endcase
+    end
+    for (int index = 0; index < GlobalCounters; index++) begin
+      read_word[WordCounter+index] = counter_q[index];
+    end
+    read_word[WordQuar] = quar_word_i;
   end
 
+  always_comb begin
+    read_data = '0;
+    for (int word = 0; word < ReadWords; word++) begin
+      read_data |= read_select_q[word] ? read_word[word] : '0;
+    end
+  end
+
+  assign write_refused = (read_select_q[WordCtrl] && enable_refused)
+      || (read_select_q[WordTxQuantum] && !quantum_legal)
+      || ((tail_window_q || credit_window_q) && !doorbell_in_range_q);
+
   assign prdata_o = read_access ? read_data : '0;
-  assign pslverr_o = access && (!decode_hit || (pwrite_i && (read_only || write_refused || !full_strobe)));
+  assign pslverr_o = access && (!decode_hit_q || (pwrite_i && (read_only_q || write_refused || !full_strobe)));
 
   // CONFIGURATION OUTPUTS
   assign enable_o = enable_q;

@@ -174,7 +174,7 @@ module flt_ctrl_regs
   assign quar_index_o = QuarIndexBits'((setup_addr - AddrQuarBase) >> 2);
 
   // READ SELECT
-  // One select bit a readable word, decoded in the setup phase and registered with the flags of the
+  // One select bit per readable word, decoded in the setup phase and registered with the flags of the
   // access, so the access phase only gates register values onto prdata_o.
   typedef enum int unsigned {
     WordId,

@@ -113,6 +113,29 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	cd $(PNR_OUT)/$* && $(PNR_FLOW) finish >flow.log 2>&1 && \
 	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check >>flow.log 2>&1
 
+# GATE-LEVEL CHECKS (outside CI)
+# The synthesized netlist of each layout run starts from X in Icarus with the
+# ASAP7 cell models and the macro models, and every control output must be
+# known after reset. The gate-x targets read the netlists that the pnr targets
+# left in PNR_OUT.
+GATE_OUT ?= $(CURDIR)/build/gate
+GATE_JOBS ?= 2
+GATE_X_RUNS ?= $(PNR_RUNS)
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v $(wildcard $(CURDIR)/syn/models/*.v)
+gate_netlist = $(PNR_OUT)/$(1)/results/asap7/$(subst -,_,$(1))_small/base/1_2_yosys.v
+
+.PHONY: gate-x $(addprefix gate-x-,$(GATE_X_RUNS))
+
+gate-x:
+	$(MAKE) -k -j$(GATE_JOBS) $(addprefix gate-x-,$(GATE_X_RUNS))
+
+$(addprefix gate-x-,$(GATE_X_RUNS)): gate-x-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(GATE_OUT)/x/$*
+	python3 syn/gate/x_check.py --netlist $(call gate_netlist,$*) --top $(firstword $(subst -, ,$*)) \
+	  --out $(GATE_OUT)/x/$* --cells $(GATE_MODELS)
+
 # COVERAGE
 # Line, branch and cover-point figures of each RTL unit over the top-level testbench's runs. That bench's
 # builds always count them, so the test target's runs leave the data and CI only reads it. Runs that fail

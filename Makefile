@@ -136,6 +136,29 @@ $(addprefix gate-x-,$(GATE_X_RUNS)): gate-x-%:
 	python3 syn/gate/x_check.py --netlist $(call gate_netlist,$*) --top $(firstword $(subst -, ,$*)) \
 	  --out $(GATE_OUT)/x/$* --cells $(GATE_MODELS)
 
+# The netlist of the whole design is the flt_toe run's netlist with every
+# emptied unit filled from its own run, the 4 x 25G build taking the 100G run
+# of a unit that has no run of its own. One receive run of the top-level
+# testbench then runs on it in Verilator at 1/16 size.
+GATE_TOP_BUILD_100g := 2
+GATE_TOP_BUILD_4x25g := 3
+GATE_TOP_CFG_100g := flt_pkg::CFG_100G_SMALL
+GATE_TOP_CFG_4x25g := flt_pkg::CFG_4X25G_SMALL
+GATE_TOP_RUN_100g ?= b100_rx_install
+GATE_TOP_RUN_4x25g ?= b4x25_rx_install
+gate_unit_run = $(if $(filter $(1)-$(2),$(PNR_RUNS)),$(1)-$(2),$(1)-100g)
+
+.PHONY: $(addprefix gate-top-,$(BUILDS))
+
+$(addprefix gate-top-,$(BUILDS)): gate-top-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(GATE_OUT)/top/$*
+	python3 syn/gate/assemble.py --glue $(call gate_netlist,flt_toe-$*) --cfg $(GATE_TOP_CFG_$*) \
+	  --build $(GATE_TOP_BUILD_$*) --out $(GATE_OUT)/top/$*/flt_toe_gate.v \
+	  $(foreach unit,$(filter-out flt_toe,$(SYNTH_UNITS)),--unit $(unit)=$(call gate_netlist,$(call gate_unit_run,$(unit),$*)))
+	syn/gate/top_test.sh $(GATE_OUT)/top/$* $(GATE_TOP_BUILD_$*) $(GATE_TOP_RUN_$*) \
+	  syn/gate/flt_gate_probe.sv $(GATE_MODELS) $(GATE_OUT)/top/$*/flt_toe_gate.v
+
 # COVERAGE
 # Line, branch and cover-point figures of each RTL unit over the top-level testbench's runs. That bench's
 # builds always count them, so the test target's runs leave the data and CI only reads it. Runs that fail

@@ -654,3 +654,45 @@ single-port tables, and its 100G build takes about 100 minutes.
 
 The ``flt_toe`` runs cannot time the paths that start or end at a unit port
 (see Top-level run), so the glue logic between units is not timed.
+
+Gate-level checks
+-----------------
+
+Two checks run on the netlists that ``make pnr`` synthesizes at 1/16 size.
+They read the netlist that the flow writes at the end of synthesis and then
+places, ``results/asap7/<unit>_<build>_small/base/1_2_yosys.v`` in the run
+folder under ``PNR_OUT``. This version of the flow writes no ``1_synth.v``.
+Both run outside CI and need ``FLOW_HOME`` for the ASAP7 cell models. Their
+files go under ``GATE_OUT`` (``build/gate`` by default).
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gate-x`` runs ``make gate-x-<unit>-<build>`` for every run of
+``PNR_RUNS``, ``GATE_JOBS`` at a time (two by default). Each target does the
+following (``syn/gate/x_check.py``):
+
+- It reads the port list of the unit top from the netlist and writes a
+  testbench for it into the build folder.
+- Icarus compiles the testbench, the netlist, the ASAP7 RVT cell models with
+  ``empty.v`` from the platform, and the macro models of ``syn/models``.
+- Every flop of the cell models is a UDP that starts at X, and every macro
+  word starts at X. No initial value is forced.
+- Every input is held at 0. ``rst_ni`` is low for 16 cycles with the clock
+  running, and then high for 1,000 cycles.
+- At each falling clock edge after the release, every control output must be
+  0 or 1.
+
+A control output is a one-bit output, or a wider output whose name contains
+``valid``, ``ready``, ``irq``, ``event``, ``credit``, ``done``, ``drop``,
+``error``, ``corrected``, ``uncorrectable``, ``truncate`` or ``left``. The
+wider ones are vectors of handshakes, interrupts or event pulses with one bit
+per channel. Every other output is data, such as a payload struct, a count or
+a register value, and its unknown bits after the last cycle are listed but not
+judged. The ``last`` and ``user`` bits of the AXI4 and AXI4-Stream managers
+(``m_axi_wlast``, ``m_tlast``, ``m_tuser``) are data too, because both
+protocols sample them only with ``valid`` asserted.
+
+A target fails on a missing netlist, a port list without ``clk_i`` and
+``rst_ni``, a compile or simulation error, an unknown control output, and a
+simulation log without its closing summary line.

@@ -802,6 +802,13 @@ minute of Verilator time, and its C++ took 58 CPU seconds at ``-O0`` and 25
 minutes of wall time at the default ``-Os`` on a loaded machine. From that, the
 whole design at 1/16 size needs one to two hours of CPU time to build.
 
+The chosen run does not pass at 1/16 size even on the RTL. Built with
+``-GBUILD=2`` through ``scripts/unit_test.sh``, ``b100_rx_install`` stops
+after 200,000 cycles with no completion or ACK for 150,000 cycles. The 1/16
+configurations have a receive port FIFO of 1,024 bytes, so the run's
+1,460-byte segments are dropped as oversize (``RX_DROP_OVERSIZE`` 47 of 100
+frames). A gate-level run needs a receive run whose frames fit that FIFO.
+
 Not run:
 
 - the X check of every other 100G run and of every 4 x 25G run, which had no

@@ -761,6 +761,10 @@ time, each from the present RTL.
      - 9 of 37
      - pass
      -
+   * - ``make gate-x-flt_frag-100g``
+     - 8 of 15
+     - pass
+     -
    * - ``make gate-x-flt_lookup-100g``
      - 9 of 10
      - pass

@@ -115,6 +115,52 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	cd $(PNR_OUT)/$* && $(PNR_FLOW) finish >flow.log 2>&1 && \
 	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check >>flow.log 2>&1
 
+# GATE-LEVEL CHECKS (outside CI)
+# The synthesized netlist of each layout run starts from X in Icarus with the
+# ASAP7 cell models and the macro models, and every control output must be
+# known after reset. The gate-x targets read the netlists that the pnr targets
+# left in PNR_OUT.
+GATE_OUT ?= $(CURDIR)/build/gate
+GATE_JOBS ?= 2
+GATE_X_RUNS ?= $(PNR_RUNS)
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v $(wildcard $(CURDIR)/syn/models/*.v)
+gate_netlist = $(PNR_OUT)/$(1)/results/asap7/$(subst -,_,$(1))_small/base/1_2_yosys.v
+
+.PHONY: gate-x $(addprefix gate-x-,$(GATE_X_RUNS))
+
+gate-x:
+	$(MAKE) -k -j$(GATE_JOBS) $(addprefix gate-x-,$(GATE_X_RUNS))
+
+$(addprefix gate-x-,$(GATE_X_RUNS)): gate-x-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(GATE_OUT)/x/$*
+	python3 syn/gate/x_check.py --netlist $(call gate_netlist,$*) --top $(firstword $(subst -, ,$*)) \
+	  --out $(GATE_OUT)/x/$* --cells $(GATE_MODELS)
+
+# The netlist of the whole design is the flt_toe run's netlist with every
+# emptied unit filled from its own run, the 4 x 25G build taking the 100G run
+# of a unit that has no run of its own. One receive run of the top-level
+# testbench then runs on it in Verilator at 1/16 size.
+GATE_TOP_BUILD_100g := 2
+GATE_TOP_BUILD_4x25g := 3
+GATE_TOP_CFG_100g := flt_pkg::CFG_100G_SMALL
+GATE_TOP_CFG_4x25g := flt_pkg::CFG_4X25G_SMALL
+GATE_TOP_RUN_100g ?= b100_rx_install
+GATE_TOP_RUN_4x25g ?= b4x25_rx_install
+gate_unit_run = $(if $(filter $(1)-$(2),$(PNR_RUNS)),$(1)-$(2),$(1)-100g)
+
+.PHONY: $(addprefix gate-top-,$(BUILDS))
+
+$(addprefix gate-top-,$(BUILDS)): gate-top-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(GATE_OUT)/top/$*
+	python3 syn/gate/assemble.py --glue $(call gate_netlist,flt_toe-$*) --cfg $(GATE_TOP_CFG_$*) \
+	  --build $(GATE_TOP_BUILD_$*) --out $(GATE_OUT)/top/$*/flt_toe_gate.v \
+	  $(foreach unit,$(filter-out flt_toe,$(SYNTH_UNITS)),--unit $(unit)=$(call gate_netlist,$(call gate_unit_run,$(unit),$*)))
+	syn/gate/top_test.sh $(GATE_OUT)/top/$* $(GATE_TOP_BUILD_$*) $(GATE_TOP_RUN_$*) \
+	  syn/gate/flt_gate_probe.sv $(GATE_MODELS) $(GATE_OUT)/top/$*/flt_toe_gate.v
+
 # COVERAGE
 # Line, branch and cover-point figures of each RTL unit over the top-level testbench's runs. That bench's
 # builds always count them, so the test target's runs leave the data and CI only reads it. Runs that fail

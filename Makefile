@@ -105,9 +105,15 @@ PNR_OUT ?= $(CURDIR)/build/pnr
 PNR_FLOW = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile -f $(CURDIR)/syn/flow_rules.mk DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   UNIT=$(firstword $(subst -, ,$*)) BUILD=$(lastword $(subst -, ,$*)) SIZE=small NUM_CORES=$(PNR_CORES)
 
+# The gate-level checks below run on the netlists of these runs, and any
+# failure of them or of a layout fails the target.
 pnr:
 	-$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_RUNS))
-	python3 syn/pnr_summary.py $(PNR_OUT) $(PNR_RUNS)
+	status=0; \
+	  $(MAKE) -k -j$(GATE_JOBS) $(addprefix gate-x-,$(GATE_X_RUNS)) || status=1; \
+	  $(MAKE) -k $(addprefix gate-top-,$(BUILDS)) || status=1; \
+	  python3 syn/pnr_summary.py $(PNR_OUT) $(PNR_RUNS) || status=1; \
+	  exit $$status
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -120,6 +126,8 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 # ASAP7 cell models and the macro models, and every control output must be
 # known after reset. The gate-x targets read the netlists that the pnr targets
 # left in PNR_OUT.
+include syn/units.mk
+unit_top = $(or $(UNIT_TOP_$(1)),$(1))
 GATE_OUT ?= $(CURDIR)/build/gate
 GATE_JOBS ?= 2
 GATE_X_RUNS ?= $(PNR_RUNS)
@@ -135,7 +143,7 @@ gate-x:
 $(addprefix gate-x-,$(GATE_X_RUNS)): gate-x-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	rm -rf $(GATE_OUT)/x/$*
-	python3 syn/gate/x_check.py --netlist $(call gate_netlist,$*) --top $(firstword $(subst -, ,$*)) \
+	python3 syn/gate/x_check.py --netlist $(call gate_netlist,$*) --top $(call unit_top,$(firstword $(subst -, ,$*))) \
 	  --out $(GATE_OUT)/x/$* --cells $(GATE_MODELS)
 
 # The netlist of the whole design is the flt_toe run's netlist with every
@@ -146,8 +154,11 @@ GATE_TOP_BUILD_100g := 2
 GATE_TOP_BUILD_4x25g := 3
 GATE_TOP_CFG_100g := flt_pkg::CFG_100G_SMALL
 GATE_TOP_CFG_4x25g := flt_pkg::CFG_4X25G_SMALL
-GATE_TOP_RUN_100g ?= b100_rx_install
-GATE_TOP_RUN_4x25g ?= b4x25_rx_install
+# The 1/16 port FIFOs hold 1,024 bytes, so the run takes 200 frames of 64 bytes
+GATE_TOP_RUN_100g ?= b100_rx_small1
+GATE_TOP_RUN_4x25g ?= b4x25_rx_rate1
+GATE_TOP_ARGS_100g ?= +frames=200
+GATE_TOP_ARGS_4x25g ?= +frames=200 +rate_length=64
 gate_unit_run = $(if $(filter $(1)-$(2),$(PNR_RUNS)),$(1)-$(2),$(1)-100g)
 
 .PHONY: $(addprefix gate-top-,$(BUILDS))
@@ -157,8 +168,9 @@ $(addprefix gate-top-,$(BUILDS)): gate-top-%:
 	rm -rf $(GATE_OUT)/top/$*
 	python3 syn/gate/assemble.py --glue $(call gate_netlist,flt_toe-$*) --cfg $(GATE_TOP_CFG_$*) \
 	  --build $(GATE_TOP_BUILD_$*) --out $(GATE_OUT)/top/$*/flt_toe_gate.v \
-	  $(foreach unit,$(filter-out flt_toe,$(SYNTH_UNITS)),--unit $(unit)=$(call gate_netlist,$(call gate_unit_run,$(unit),$*)))
-	syn/gate/top_test.sh $(GATE_OUT)/top/$* $(GATE_TOP_BUILD_$*) $(GATE_TOP_RUN_$*) \
+	  $(foreach unit,$(filter-out flt_toe,$(SYNTH_UNITS)),--unit $(unit)=$(call gate_netlist,$(call gate_unit_run,$(unit),$*)) \
+	    --top $(unit)=$(call unit_top,$(unit)) --params "$(unit)=$(UNIT_PARAMS_$(unit))")
+	GATE_TOP_PLUSARGS='$(GATE_TOP_ARGS_$*)' syn/gate/top_test.sh $(GATE_OUT)/top/$* $(GATE_TOP_BUILD_$*) $(GATE_TOP_RUN_$*) \
 	  syn/gate/flt_gate_probe.sv $(GATE_MODELS) $(GATE_OUT)/top/$*/flt_toe_gate.v
 
 # COVERAGE

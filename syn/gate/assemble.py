@@ -85,9 +85,10 @@ def connections(block):
     return pairs
 
 
-def parameters(repo, top, cfg, scope, json_path):
+def parameters(repo, top, cfg, scope, json_path, overrides=()):
     command = ["slang", "--quiet", "-D", "SYNTHESIS", "-D", "FLT_SYNTH_MACROS", "--compat=vcs",
                "--ignore-unknown-modules", "--top", top, "-G", f"CFG={cfg}",
+               *[item for pair in overrides for item in ("-G", f"{pair[0]}={pair[1]}")],
                "-f", "rtl/flt_toe.f", "--ast-json", json_path, "--ast-json-scope", scope]
     result = subprocess.run(command, cwd=repo, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if result.returncode != 0:
@@ -106,13 +107,21 @@ def parameters(repo, top, cfg, scope, json_path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--glue", required=True)
-    parser.add_argument("--unit", action="append", default=[], help="unit=netlist")
+    parser.add_argument("--unit", action="append", default=[], help="run=netlist")
+    parser.add_argument("--top", action="append", default=[], help="run=top module of its netlist")
+    parser.add_argument("--params", action="append", default=[], help="run=name value ... of its run")
     parser.add_argument("--cfg", required=True)
     parser.add_argument("--build", type=int, required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--repo", default=".")
     args = parser.parse_args()
     unit_netlists = dict(entry.split("=", 1) for entry in args.unit)
+    run_tops = dict(entry.split("=", 1) for entry in args.top)
+    run_params = {}
+    for entry in args.params:
+        run, words = entry.split("=", 1)
+        words = words.split()
+        run_params[run] = list(zip(words[0::2], words[1::2]))
     work = os.path.dirname(os.path.abspath(args.out))
     os.makedirs(work, exist_ok=True)
 
@@ -124,35 +133,48 @@ def main():
         raise Failure(f"{args.glue} holds no emptied unit")
 
     # Unit netlists, ports and parameters
-    # Type parameters are compared through the port widths of the netlists.
+    # Each emptied instance takes the run of its module whose ports and parameters match its own. Type
+    # parameters are compared through the port widths of the netlists.
     units = {}
+    chosen = {}
     problems = []
     for name, match in sorted(boxes.items()):
         unit, path = match.groups()
-        if unit not in unit_netlists:
+        runs = [run for run in unit_netlists if run_tops.get(run, run) == unit]
+        if not runs:
             problems.append(f"{path}: no unit run of {unit}")
             continue
-        if unit not in units:
-            try:
-                modules, order = split_modules(unit_netlists[unit])
-            except Failure as failure:
-                problems.append(f"{path}: {failure}")
-                continue
-            if order != [unit]:
-                problems.append(f"{path}: {unit_netlists[unit]} holds {', '.join(order)}, not the one module {unit}")
-                continue
-            units[unit] = modules[unit]
-        box_ports = ports_of(glue[name])
-        unit_ports = ports_of(units[unit])
-        if box_ports != unit_ports:
-            differences = sorted(set(box_ports) ^ set(unit_ports))
-            problems.append(f"{path}: ports differ from the {unit} run ("
-                            + ", ".join(f"{p[1]} {p[0]} [{p[2]}]" for p in differences[:8]) + ")")
         own = parameters(args.repo, "flt_toe", args.cfg, path, os.path.join(work, "instance.json"))
-        run = parameters(args.repo, unit, args.cfg, unit, os.path.join(work, "unit.json"))
-        for key in sorted(set(own) | set(run)):
-            if own.get(key) != run.get(key):
-                problems.append(f"{path}: {key} is {own.get(key)} here and {run.get(key)} in the {unit} run")
+        box_ports = ports_of(glue[name])
+        mismatches = []
+        for run in runs:
+            if run not in units:
+                try:
+                    modules, order = split_modules(unit_netlists[run])
+                except Failure as failure:
+                    mismatches.append(f"{run}: {failure}")
+                    continue
+                if order != [unit]:
+                    mismatches.append(f"{unit_netlists[run]} holds {', '.join(order)}, not the one module {unit}")
+                    continue
+                units[run] = modules[unit]
+            unit_ports = ports_of(units[run])
+            if box_ports != unit_ports:
+                differences = sorted(set(box_ports) ^ set(unit_ports))
+                mismatches.append(f"ports differ from the {run} run ("
+                                  + ", ".join(f"{p[1]} {p[0]} [{p[2]}]" for p in differences[:8]) + ")")
+                continue
+            values = parameters(args.repo, unit, args.cfg, unit, os.path.join(work, "unit.json"),
+                                run_params.get(run, []))
+            differing = [f"{key} is {own.get(key)} here and {values.get(key)} in the {run} run"
+                         for key in sorted(set(own) | set(values)) if own.get(key) != values.get(key)]
+            if differing:
+                mismatches.append(", ".join(differing))
+                continue
+            chosen[name] = run
+            break
+        if name not in chosen:
+            problems.append(f"{path}: " + "; ".join(mismatches))
     if problems:
         raise Failure("the unit runs do not make up flt_toe:\n  " + "\n  ".join(problems))
 
@@ -208,7 +230,8 @@ def main():
             raise Failure(f"{instance}: no connection of {', '.join(missing)}")
         settings = ""
         if instance == "u_bufmgr":
-            width = dict((p[0], p[2]) for p in ports_of(units["flt_bufmgr"]))["free_count_o"]
+            bufmgr = next(name for name in boxes if boxes[name].group(1) == "flt_bufmgr")
+            width = dict((p[0], p[2]) for p in ports_of(units[chosen[bufmgr]]))["free_count_o"]
             settings = f" #(.COUNT_BITS({width // 3}))"
         ports = ",\n".join(f"    .{name}({pairs[name]})" for name in names)
         inserted.append(f"  {module}{settings} {instance} (\n{ports}\n  );\n")
@@ -220,11 +243,11 @@ def main():
                 continue
             out.writelines(result if name == "flt_toe" else glue[name])
         for name in sorted(boxes):
-            lines = units[boxes[name].group(1)]
+            lines = units[chosen[name]]
             header = MODULE_LINE.match(lines[0])
             out.write(lines[0].replace(header.group(1), new_names[name], 1))
             out.writelines(lines[1:])
-    cells = sum(1 for name in boxes for line in units[boxes[name].group(1)] if "_ASAP7_75t_R " in line)
+    cells = sum(1 for name in boxes for line in units[chosen[name]] if "_ASAP7_75t_R " in line)
     cells += sum(1 for line in glue["flt_toe"] if "_ASAP7_75t_R " in line)
     print(f"assembled {len(boxes)} unit instances into flt_toe, about {cells} cells: {args.out}")
 

@@ -56,7 +56,9 @@ echo "built in $((SECONDS - start)) s"
 # is hours, not the twenty minutes of the test target
 log=$out/$run.log
 # shellcheck disable=SC2086
-timeout "${GATE_TOP_LIMIT:-14400}" "$out/obj/sim" +verilator+rand+reset+2 +pcap_prefix="$out/$run." $plusargs >"$log" 2>&1
+# The given plusargs come first, so they override the run's own
+timeout "${GATE_TOP_LIMIT:-14400}" "$out/obj/sim" +verilator+rand+reset+2 +pcap_prefix="$out/$run." \
+  ${GATE_TOP_PLUSARGS:-} $plusargs >"$log" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -qE "TEST FAILED|%Error|Assertion failed" "$log"; then
   echo "PASS gate-top: $run with BUILD=$build"

@@ -296,14 +296,15 @@ after a net that it drives: ``header_q`` appears as ``event_d``.
 Units
 ~~~~~
 
-The unit runs here and under Earlier runs were summarized before the summary
-read the recovery and removal groups, so they give no figures for them. The
-runs below were made with
-``SYNTH_JOBS=2`` beside the integration runs, so each unit took 20 to 60
-minutes and the run did not reach every unit. The ``flt_bufmgr`` and
-``flt_lookup`` rows come from a run of the same unit RTL an hour before the
-others. The wrapper change between them only moves the single-port macro grid
-into its own module, which gives the same netlist.
+The ``flt_bufmgr``, ``flt_lookup``, ``flt_frag`` and ``flt_rx_parse`` rows
+come from single runs (``make synth-flt_bufmgr-100g`` and so on), two at a
+time on a loaded machine, which took 10 to 30 minutes each. Their recovery
+slack is 1,156 ps or more and their removal slack 54 ps or more.
+
+The other unit rows here and under Earlier runs were summarized before the
+summary read the recovery and removal groups, so they give no figures for
+them. They were made with ``SYNTH_JOBS=2`` beside the integration runs, so
+each unit took 20 to 60 minutes and the run did not reach every unit.
 
 .. list-table:: Full-size unit runs since the single-port tables
    :header-rows: 1
@@ -391,24 +392,44 @@ into its own module, which gives the same netlist.
      - 12
    * - ``flt_bufmgr``
      - 100G
-     - before the next link had its own ECC lane
+     - present
      - 128 fakeram7_2048x39, 320 fakeregfile_128x64
-     - 142,740
-     - 535,712
-     - 154
+     - 142,733
+     - 535,738
+     - 112
      - 17
-     - ``wr_valid_i`` to the entries of free-list cache 2
+     - ``wr_beat_i`` to the entries of free-list cache 0
      - 13
    * - ``flt_lookup``
      - both
      - present
      - 36 fakeram7_2048x39
-     - 63,257
+     - 63,145
      - 131,048
      - 481
      - 30
      - ``enable_i`` to ``cmd_ready_o``
      - 1
+   * - ``flt_frag``
+     - both
+     - present
+     - 10 fakeregfile_64x64
+     - 91,078
+     - 15,375
+     - 346
+     - 13
+     - ``w_cmp`` to ``pending_q``
+     - 22
+   * - ``flt_rx_parse``
+     - 100G
+     - present
+     - none
+     - 96,926
+     - 12,506
+     - 69
+     - 33
+     - ``in_beat_i.data`` to ``ranges_q``
+     - 26
    * - total of the present or latest row of each unit
      - 100G
      -
@@ -432,7 +453,7 @@ Macro count of the whole design
 Every module of both builds is now in a run, so the count below is taken from
 ``make synth`` runs alone, on the RTL that each row names. ``flt_tso`` is
 counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
-``flt_place`` is taken from its latest run. The 100G build has 2,992 macros.
+``flt_place`` is taken from its latest run. The 100G build has 2,993 macros.
 
 .. list-table:: Macros of the 100G build at full size
    :header-rows: 1
@@ -453,7 +474,7 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
    * - ``flt_bufmgr``
      - 128
      - 320
-     - before the next link had its own ECC lane
+     - present RTL
    * - ``flt_rtx``
      - 0
      - 448
@@ -476,21 +497,21 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
      - present RTL
    * - ``flt_frag``
      - 0
-     - 9
-     - before the single-port tables
+     - 10
+     - present RTL
    * - ``flt_place``
      - 0
      - 896
      - before the drain walker and ACK gate changes
    * - total
      - 201
-     - 2,791
+     - 2,792
      -
 
 Of the 224 register files of the top level, 160 hold the per-connection
 counter banks (4,096 x 224 and 4,096 x 64 bits), 32 the newest TSval sent on
 each connection (``flt_tso_stamp``), 20 the receive port FIFO and 12 the
-transmit pass-through buffer. The 4 x 25G build has 3,164 macros. Its top
+transmit pass-through buffer. The 4 x 25G build has 3,165 macros. Its top
 level holds 284 register files, with 80 for the four receive port FIFOs,
 and it adds the 80 of the ``flt_egress`` port FIFOs and the 32 of the
 ``flt_sched`` connection ports. Its ``flt_bufmgr`` and
@@ -520,7 +541,7 @@ gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
      - worst path
      - levels
    * - ``flt_rx_parse``
-     - both
+     - 4 x 25G
      - 96,926
      - none
      - 69
@@ -592,14 +613,6 @@ gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
      - 35
      - ``cc_ring_i`` to ``wr_beat_o``
      - 6
-   * - ``flt_frag``
-     - both
-     - 72,169
-     - 9 fakeregfile
-     - 363
-     - 19
-     - ``expired`` to ``r_op``
-     - 19
    * - ``flt_tso``
      - both
      - 135,033
@@ -647,9 +660,10 @@ Not run
 
 No unit has been placed or routed, so every slack above excludes wire delay.
 
-The present RTL of every unit but ``flt_sched``, ``flt_ooo`` and
-``flt_lookup`` has not been synthesized. The rows above name the RTL that each
-was run on. The 4 x 25G build of ``flt_place`` has no run since the
+The present RTL of ``flt_conn``, ``flt_rtx``, ``flt_place``, ``flt_egress``,
+``flt_axi``, ``flt_ctrl_regs`` and ``flt_ctrl_cmd`` has not been synthesized,
+nor the 4 x 25G builds of ``flt_rx_parse`` and ``flt_bufmgr``. The rows above
+name the RTL that each was run on. The 4 x 25G build of ``flt_place`` has no run since the
 single-port tables, and its 100G build takes about 100 minutes.
 
 The ``flt_toe`` runs cannot time the paths that start or end at a unit port

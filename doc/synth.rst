@@ -241,10 +241,11 @@ is zero or more slack at 1,876 ps for every check.
 
 The present RTL has the delayed-ACK timer that is never cancelled, the
 descriptor's next link on its own ECC lane, the ACK order function
-``ack_fields_ahead``, the segment record of the segmentation package, and
-the departure reports registered at the inputs of the ACK generator and of
-segmentation's emit stage. Rows run on earlier RTL name the change they were
-run before.
+``ack_fields_ahead``, the segment record of the segmentation package, the
+departure reports registered at the inputs of the ACK generator and of
+segmentation's emit stage, and one apply of a compare result in the ACK
+generator for both its tracks and its frame queue. Rows run on earlier RTL
+name the change they were run before.
 
 Top level
 ~~~~~~~~~
@@ -296,10 +297,11 @@ after a net that it drives: ``header_q`` appears as ``event_d``.
 Units
 ~~~~~
 
-The ``flt_bufmgr``, ``flt_lookup``, ``flt_frag`` and ``flt_rx_parse`` rows
-come from single runs (``make synth-flt_bufmgr-100g`` and so on), two at a
-time on a loaded machine, which took 10 to 30 minutes each. Their recovery
-slack is 1,156 ps or more and their removal slack 54 ps or more.
+The ``flt_bufmgr``, ``flt_lookup``, ``flt_frag``, ``flt_rx_parse`` and 100G
+``flt_ackgen`` rows come from single runs (``make synth-<unit>-100g``), two at a
+time on a loaded machine, which took 10 to 80 minutes each.
+Their recovery slack is 1,118 ps or more and their removal slack 54 ps or
+more.
 
 The other unit rows here and under Earlier runs were summarized before the
 summary read the recovery and removal groups, so they give no figures for
@@ -354,9 +356,9 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      - 100G
      - present
      - 320 fakeregfile_128x64
-     - 169,998
-     - 111,164
-     - 230
+     - 169,770
+     - 111,142
+     - 342
      - 23
      - ``order_hold_i`` to the ``tpl_rd_ready_o`` port
      - 7
@@ -433,9 +435,9 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
    * - total of the present or latest row of each unit
      - 100G
      -
-     - 201 fakeram, 1,039 fakeregfile
-     - 756,662
-     - 1,062,614
+     - 201 fakeram, 1,049 fakeregfile
+     - 944,319
+     - 1,090,499
      -
      -
      -

@@ -231,11 +231,13 @@ the 4 x 25G build, with recovery slack 1,303 ps and removal 20 ps in both (`make
 `make synth-flt_toe-4x25g`). `flt_place` finishes synthesis in 101 minutes (469,022 cells, 309,440 µm², 896
 register-file macros, setup slack -689 ps from the issuer's distance to its issue queue,
 `make synth-flt_place-100g`, RTL before the drain walker and ACK gate changes). From `make synth` runs alone,
-on the RTL that doc/synth.rst names for each unit, the 100G build has 2,992 macros and the 4 x 25G build
-3,164. `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. `flt_ackgen`
-meets 533 MHz with 230 ps (`make synth-flt_ackgen-100g`) and `flt_tso` with 232 ps
-(`make synth-flt_tso-100g`). The present RTL of every unit but `flt_sched`, `flt_ooo`, `flt_lookup`,
-`flt_ackgen`, `flt_tso` and `flt_axi` has not been through `make synth`.
+on the RTL that doc/synth.rst names for each unit, the 100G build has 2,993 macros and the 4 x 25G build
+3,165. `flt_conn` (with `flt_ooo`) fails setup by 321 ps on `grant_valid_i` to `timer_ready_o`. `flt_ackgen`
+meets 533 MHz with 342 ps (`make synth-flt_ackgen-100g`) and `flt_tso` with 232 ps
+(`make synth-flt_tso-100g`). `flt_bufmgr` meets it with 112 ps (`make synth-flt_bufmgr-100g`), `flt_lookup`
+with 481 ps (`make synth-flt_lookup-100g`), `flt_frag` with 346 ps (`make synth-flt_frag-100g`) and
+`flt_rx_parse` with 69 ps (`make synth-flt_rx_parse-100g`). The present RTL of every unit but these,
+`flt_sched`, `flt_ooo`, `flt_ackgen`, `flt_tso` and `flt_axi` has not been through `make synth`.
 
 ## Known issues
 

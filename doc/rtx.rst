@@ -419,4 +419,6 @@ Limits
   holes sends the first, and the next retransmission grant starts at the new
   ``snd_una``.
 - A timestamp echo more than 4,095 units old gives no sample.
-- The unit has not been synthesized or timed.
+- At full size the unit meets 1,876 ps after synthesis, with 52 ps of setup
+  slack on the tick count (``make synth-flt_rtx-100g``, doc/synth.rst). It
+  has not been placed or routed.

@@ -409,6 +409,16 @@ into its own module, which gives the same netlist.
      - 30
      - ``enable_i`` to ``cmd_ready_o``
      - 1
+   * - ``flt_rtx``
+     - both
+     - present
+     - 448 fakeregfile_128x64
+     - 120,475
+     - 139,591
+     - 52
+     - 23
+     - ``tick_i`` to the tick count ``now``
+     - 19
    * - total of the present or latest row of each unit
      - 100G
      -
@@ -457,7 +467,7 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
    * - ``flt_rtx``
      - 0
      - 448
-     - before the single-port tables
+     - present RTL
    * - ``flt_ackgen``
      - 0
      - 320
@@ -608,14 +618,6 @@ gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
      - 12
      - checksum accumulator of landing slot 11, ``beat_sum`` to ``acc_carry``
      - 20
-   * - ``flt_rtx``
-     - both
-     - 116,419
-     - 448 fakeregfile
-     - -153
-     - 23
-     - ``req_i.ts_echo`` to the request queue
-     - 27
 
 Failing paths
 -------------
@@ -625,15 +627,6 @@ Failing paths
 40% of the period here, and 14 levels of logic do not fit it. The path does
 not touch the state RAM. It was not worked on for lack of time, so this is
 its only figure.
-
-``flt_rtx`` failed in the earlier run on the path from the ``ts_echo`` field
-of ``req_i`` into the request queue. The queue entry held the age of the
-echoed timestamp (``ts_seen - req_i.ts_echo``), so a 32-bit subtract sat
-behind the input delay, and the flow mapped it as a ripple carry chain (15
-``MAJ`` cells on the path). The queue now holds the timestamp clock of the
-cycle the request was accepted, and the age is taken at the queue head, where
-both operands come from registers. The unit was not timed again on the
-present RTL.
 
 ``flt_place`` failed in the bank select of its context RAM, where a chain of
 40 buffers fanned one select bit out to the 32-way read mux (1.5 ns). The

@@ -160,33 +160,47 @@ module flt_rtx #(
   assign req_almost_full_o = init_busy || 32'(queue_count) > ReqDepth - ReqHeadroom;
 
   // SLOT HEADS
+  // Each level reads its own due head with the wheel time bits as the select, and the highest
+  // busy level picks among the five. A select of the 320 heads by the picked slot put one 320-way
+  // mux behind the level compare.
   link_t                     heads     [ Slots];
   logic  [       Levels-1:0] due_level;
   logic  [       Levels-1:0] due_busy;
   logic  [$clog2(Slots)-1:0] due_slot  [Levels];
+  link_t                     due_head  [Levels];
+  logic  [       Levels-1:0] due_pick;  // one-hot, the highest busy level
   logic                      pop_ready;
   logic  [$clog2(Slots)-1:0] pop_slot;
 
   always_comb begin
-    pop_ready = 1'b0;
-    pop_slot  = '0;
     for (int level = 0; level < Levels; level++) begin
       due_level[level] = (wheel_time & ((time_t'(1) << (SlotBits * level)) - time_t'(1))) == '0;
       due_slot[level] = ($clog2(Slots))'(level * SlotsPerLevel) +
           ($clog2(Slots))'(wheel_time[SlotBits*level+:SlotBits]);
-      due_busy[level] = due_level[level] && heads[due_slot[level]].valid;
+      due_head[level] = heads[due_slot[level]];
+      due_busy[level] = due_level[level] && due_head[level].valid;
     end
     for (int level = 0; level < Levels; level++) begin
-      if (due_busy[level]) begin
-        pop_ready = 1'b1;
-        pop_slot  = due_slot[level];
+      due_pick[level] = due_busy[level];
+      for (int above = level + 1; above < Levels; above++) begin
+        if (due_busy[above]) due_pick[level] = 1'b0;
       end
+    end
+    pop_ready = |due_busy;
+    pop_slot  = '0;
+    for (int level = 0; level < Levels; level++) begin
+      if (due_pick[level]) pop_slot |= due_slot[level];
     end
   end
 
   addr_t pop_conn;
 
-  assign pop_conn = addr_t'(heads[pop_slot].id);
+  always_comb begin
+    pop_conn = '0;
+    for (int level = 0; level < Levels; level++) begin
+      if (due_pick[level]) pop_conn |= addr_t'(due_head[level].id);
+    end
+  end
 
   // PIPELINE OCCUPANCY
   op_t pipe[1:Stages];
@@ -206,18 +220,24 @@ module flt_rtx #(
   end
 
   // An operation waits while its connection is anywhere in the pipeline, so every record,
-  // RTT and SACK word is read after the previous write of its connection.
+  // RTT and SACK word is read after the previous write of its connection. The due head of
+  // every level is compared before the pick, which then selects one of the results.
   logic request_hazard;
+  logic [Levels-1:0] level_hazard;
   logic pop_hazard;
 
   always_comb begin
     request_hazard = 1'b0;
-    pop_hazard     = 1'b0;
+    level_hazard   = '0;
     for (int stage = 1; stage <= Stages; stage++) begin
       if (pipe[stage].valid && pipe[stage].conn == addr_t'(queue_head.conn.id))
         request_hazard = 1'b1;
-      if (pipe[stage].valid && pipe[stage].conn == pop_conn) pop_hazard = 1'b1;
+      for (int level = 0; level < Levels; level++) begin
+        if (pipe[stage].valid && pipe[stage].conn == addr_t'(due_head[level].id))
+          level_hazard[level] = 1'b1;
+      end
     end
+    pop_hazard = |(due_pick & level_hazard);
   end
 
   // ISSUE
@@ -441,9 +461,10 @@ module flt_rtx #(
   assign prev_data = prev_bypass ? prev_bypass_data : prev_ram_data;
 
   // A pop reads its successor in the issue cycle, and the others read their links in the
-  // write stage, which always falls in the other parity.
+  // write stage, which always falls in the other parity. The address follows the parity, so
+  // the late pop decision drives only the read enable.
   assign next_read = issue_pop || pipe[StageWrite].valid;
-  assign next_read_addr = issue_pop ? pop_conn : pipe[StageWrite].conn;
+  assign next_read_addr = slot ? pop_conn : pipe[StageWrite].conn;
   assign prev_read = pipe[StageWrite].valid;
   assign prev_read_addr = pipe[StageWrite].conn;
 

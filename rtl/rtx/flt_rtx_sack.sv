@@ -39,6 +39,7 @@ module flt_rtx_sack #(
 
   // SCOREBOARD RAM
   // Update reads and query reads alternate cycles, so the single read port never conflicts.
+  // The address follows the query cycles, so the late update read drives only the enable.
   logic        ram_read;
   addr_t       ram_read_addr;
   sack_entry_t ram_data;
@@ -50,7 +51,7 @@ module flt_rtx_sack #(
   assign query_ready_o = query_slot_i && !init_i;
   assign query_take = query_valid_i && query_ready_o;
   assign ram_read = read_i || query_take;
-  assign ram_read_addr = read_i ? read_addr_i : addr_t'(query_i.conn.id);
+  assign ram_read_addr = query_slot_i ? addr_t'(query_i.conn.id) : read_addr_i;
 
   flt_ram_1r1w #(
       .DEPTH(CFG.conn_count),

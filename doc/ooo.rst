@@ -505,5 +505,7 @@ Limits
   ``tb_ooo`` steals are requested by the testbench, and at the top level by
   ``flt_toe_steal``.
 - One steal runs at a time.
-- We have not run synthesis or timing on this unit. Yosys elaborates it with
-  no latch, loop or undriven net.
+- ``make synth-flt_ooo-100g`` met 1,876 ps with 165 ps of setup slack on the
+  RTL before the fields of an operation followed the slot parity
+  (doc/synth.rst). The present RTL has not been timed alone, and the unit
+  has not been placed.

@@ -120,9 +120,10 @@ module flt_ooo #(
   assign issue = issue_event || issue_steal;
   assign steal_issue_o = issue_steal;
 
+  // The operation follows the slot parity, so the late event valid drives no field of it
   always_comb begin
     issue_op = '0;
-    if (issue_event) begin
+    if (slot) begin
       issue_op.kind   = OP_EVENT;
       issue_op.conn   = ev_i.conn;
       issue_op.seq    = ev_i.seq;

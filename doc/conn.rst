@@ -21,9 +21,9 @@ reads its connection's island record in the same slot, so the two pipelines
 see one view of each connection (see Islands and the note on the
 out-of-order store).
 
-The unit is built from seven files: ``flt_conn_pkg`` (pipeline types),
-``flt_conn_arb`` (arbiter), ``flt_conn_decide`` (the update stage),
-``flt_conn_send`` (the send rules, see the note on the send-side update),
+The unit is built from seven files: ``flt_conn_pkg`` (pipeline types and
+prefix adders), ``flt_conn_arb`` (arbiter), ``flt_conn_decide`` (the update
+stage), ``flt_conn_send`` (the send rules, see the note on the send-side update),
 ``flt_conn_tx`` (its instance with the timer requests, grant answers and
 wakes), ``flt_conn_emit`` (the last stage, which joins each event's outputs
 with its island result) and ``flt_conn`` (RAM, pipeline, forwarding,
@@ -1112,10 +1112,10 @@ immediate. A segment above ``rcv_nxt`` that the store absorbs as
 a duplicate, or refuses as a fifth island, is still DEC_ISLAND. It draws the
 same immediate ACK, and its buffer is freed.
 
-``ooo_enable_i`` is a static strap. While it is low, DEC_ISLAND never
-occurs, every event still passes through ``flt_ooo`` with ACT_NONE,
-ACT_ADVANCE or ACT_CLEAR, no island is ever formed, and no admission is
-asked.
+``ooo_enable_i`` is a static strap, and the unit registers it before use.
+While it is low, DEC_ISLAND never occurs, every event still passes through
+``flt_ooo`` with ACT_NONE, ACT_ADVANCE or ACT_CLEAR, no island is ever
+formed, and no admission is asked.
 
 Admission and the pool reserve
 ------------------------------
@@ -1464,26 +1464,30 @@ frames are provisional. They trimmed 535 and 302 segments.
 Timing
 ------
 
-We have not run ``make pnr`` on this unit. A pre-placement estimate of the
-1/16 build was made instead: Yosys and ABC mapped it to the ASAP7 RVT cells
-at the slow corner with the state RAM as a black box, and OpenROAD ran
-``repair_design`` and ``repair_timing`` with wire-load estimates and an ideal
-clock. Before buffering, the worst path was the 665-load select of the
-forwarding mux. After buffering, every path met 1,876 ps, and the tightest
-(4 ps of slack) ran from the held command opcode through the command
-decode to the response register. The full build has a 4,096-to-1
-quarantine bitmap read in the check stage instead of 256-to-1, which this
-estimate does not cover. The estimate predates the island store, the window-update test,
-the emit stage, the send side and the slow path, and it has not been
-repeated since. The island action now reaches ``flt_ooo`` from the outcome
-logic in the same cycle, which is the path we expect to be tightest. The slow
-path adds to the check stage a window-field select behind the SND.WL1
-compare and the 16-bit shift of ``snd_wnd``, in front of the send rules' own
-window compares, and a three-operand add for the RFC 5961 ACK floor. The send side adds the
-selection of the send fields by the outcome after ``flt_conn_send``'s own
-update stage, and the delayed-ACK operation after the ACK request. The
-segments sent add a third compare, with ``snd_max``, to the ACK range test
-and five subtractions beside the others in the send rules' check stage.
+``make synth-flt_conn-100g`` synthesizes the full build with ``flt_ooo``
+inside and times it before placement (doc/synth.rst). The last run, on the
+RTL before the changes below, failed by 454 ps, mostly on input-to-output
+paths from the valids to the readies, which get 40% of the period. The
+present RTL has not been timed yet. We have not run ``make pnr`` on this
+unit.
+
+The design choices that follow from timing are these:
+
+- The readies depend on the valids of the other ports only through the
+  rotation and, in the slot after a steal operation, through a compare of
+  the announced connection with each port's connection, made ahead of the
+  pick.
+- The command register is loaded in every cycle in which no command is
+  held, and the admission request is taken from the commit grant, so the
+  acceptance of an event drives no wide enable or select.
+- Each forwarding select of the check stage drives every bit of the state.
+  It is kept in two flops of opposite polarity, one for each half of the
+  word, because the flow merges two equal flops.
+- The flow maps a plain add or compare to a ripple carry chain. The sums of
+  the send rules' check stage and the compares with ``challenge_limit_i``
+  take their carries from prefix trees, and the challenge count is stepped
+  ahead of the decision.
+- ``ooo_enable_i`` is registered before use.
 
 Limits
 ------

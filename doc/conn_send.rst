@@ -512,6 +512,8 @@ Limits
 - A rounded grant leaves whole segments for the next request when the room
   is more than a power of two of segments. The scheduler comes back for
   them at once, which costs one more grant event.
-- The unit has not been synthesized or timed. The check stage holds the
-  carry-save sums of three and four operands, and the update stage a 32-bit
-  compare followed by selections.
+- The unit is timed only inside ``flt_conn`` (``make synth-flt_conn-100g``,
+  doc/synth.rst). The check stage takes its sums of three and four operands
+  through carry-save rows and one prefix adder each, because the flow maps a
+  plain add to a ripple carry chain. The update stage holds a 32-bit compare
+  followed by selections.

@@ -371,17 +371,17 @@ into its own module, which gives the same netlist.
      - 8
    * - ``flt_conn``, with ``flt_ooo`` inside
      - both
-     - before the delayed-ACK cancel was removed
+     - before the arbiter and check-stage timing changes
      - 30 fakeram7_2048x39, 224 fakeregfile_128x64
-     - 113,080
-     - 179,382
-     - -321
+     - 113,742
+     - 179,478
+     - -454
      - 26
-     - ``grant_valid_i`` to ``timer_ready_o``
-     - 14
+     - ``cmd_valid_i`` to ``cmd_ready_o``
+     - 18
    * - ``flt_ooo``
      - both
-     - present
+     - before the operation select followed the slot
      - 224 fakeregfile_128x64
      - 43,624
      - 67,820
@@ -422,9 +422,9 @@ into its own module, which gives the same netlist.
    * - total of the present or latest row of each unit
      - 100G
      -
-     - 201 fakeram, 1,039 fakeregfile
-     - 756,662
-     - 1,062,614
+     - 201 fakeram, 1,487 fakeregfile
+     - 877,799
+     - 1,202,301
      -
      -
      -
@@ -459,7 +459,7 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
    * - ``flt_conn``, with ``flt_ooo``
      - 30
      - 224
-     - before the delayed-ACK cancel was removed
+     - before the arbiter and check-stage timing changes
    * - ``flt_bufmgr``
      - 128
      - 320
@@ -622,11 +622,29 @@ gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
 Failing paths
 -------------
 
-``flt_conn`` fails by 321 ps on the path from ``grant_valid_i`` to
-``timer_ready_o``, through the event arbiter. An input-to-output path gets
-40% of the period here, and 14 levels of logic do not fit it. The path does
-not touch the state RAM. It was not worked on for lack of time, so this is
-its only figure.
+``flt_conn`` failed by 454 ps in the run before the arbiter and check-stage
+timing changes. Its failing endpoints fell into these groups:
+
+- the readies and ``admit_req_valid_o``, from the valids through the
+  rotation, the compare with the announced connection behind the event mux,
+  and the enable of the 370-bit command register (-454 ps). An
+  input-to-output path gets 40% of the period,
+- the check stage of the send rules, where each forwarding select drives
+  more than 700 loads through a buffer chain and the sums of three and four
+  operands were ripple carry chains (-130 ps),
+- the challenge ACK limit, whose compares with ``challenge_limit_i`` mapped
+  to a 16-stage ripple chain (-102 ps),
+- ``ooo_enable_i`` through the outcome logic to the timer request (-61 ps),
+- ``cmd_valid_i`` to the read address of the island record macros (-33 ps).
+
+The present RTL compares the announced connection with each port's
+connection ahead of the pick, loads the command register while no command
+is held, takes the admission request from the commit grant and registers the
+island strap. Each forwarding select is kept in two flops of opposite
+polarity, and the sums and the limit compares take their carries from prefix
+trees. ``flt_ooo`` takes the fields of an operation by the slot parity
+instead of the late event valid. The present RTL of both units has not been
+timed yet.
 
 ``flt_place`` failed in the bank select of its context RAM, where a chain of
 40 buffers fanned one select bit out to the 32-way read mux (1.5 ns). The
@@ -640,8 +658,8 @@ Not run
 
 No unit has been placed or routed, so every slack above excludes wire delay.
 
-The present RTL of every unit but ``flt_sched``, ``flt_ooo`` and
-``flt_lookup`` has not been synthesized. The rows above name the RTL that each
+The present RTL of every unit but ``flt_sched``, ``flt_lookup`` and
+``flt_rtx`` has not been synthesized. The rows above name the RTL that each
 was run on. The 4 x 25G build of ``flt_place`` has no run since the
 single-port tables, and its 100G build takes about 100 minutes.
 

@@ -148,11 +148,22 @@ module flt_conn #(
     end
   end
 
+  // STRAP
+  // The island strap is static. It is registered so that no path of the update stage starts at
+  // an input port.
+  logic ooo_enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ooo_enable <= 1'b0;
+    else ooo_enable <= ooo_enable_i;
+  end
+
   // ARBITER
   // Events need room in the island store's queues and no hold from a receiver. In the slot after a
   // steal operation only the event announced in the previous cycle may issue, because the store
   // cannot forward a result one cycle old.
   logic        issue;
+  logic        commit_issue;
   conn_event_t issue_event;
   logic        cmd_pending;
   conn_cmd_t   cmd_held;
@@ -165,7 +176,6 @@ module flt_conn #(
   logic        next_valid;
   logic        announced_valid;
   conn_id_t    announced_id;
-  logic        announced_ok;
   logic        commit_open;
   logic        arb_commit_ready;
 
@@ -175,9 +185,8 @@ module flt_conn #(
   assign init_done_o = !init_busy && ooo_init_done;
   assign next_valid = commit_open || other_valid_i || (cmd_valid_i && !cmd_pending) ||
       grant_valid_i || timer_valid_i || tx_error_valid_i || seg_sent_valid_i;
-  assign announced_ok = !steal_last || (announced_valid && announced_id == issue_event.conn.id);
   assign arb_slot = slot && !init_busy && ooo_ready && !hold_i && !rtx_almost_full_i &&
-      announced_ok && (admit_req_ready_i || !ooo_enable_i);
+      (admit_req_ready_i || !ooo_enable);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,33 +201,37 @@ module flt_conn #(
   end
 
   flt_conn_arb u_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .slot_i          (arb_slot),
-      .tick_i          (tick_i),
-      .commit_valid_i  (commit_open),
-      .commit_ready_o  (arb_commit_ready),
-      .commit_i        (commit_i),
-      .other_valid_i   (other_valid_i),
-      .other_ready_o   (other_ready_o),
-      .other_i         (other_i),
-      .cmd_valid_i     (cmd_valid_i && !cmd_pending),
-      .cmd_ready_o     (arb_cmd_ready),
-      .cmd_id_i        (cmd_i.id),
-      .grant_valid_i   (grant_valid_i),
-      .grant_ready_o   (grant_ready_o),
-      .grant_i         (grant_i),
-      .timer_valid_i   (timer_valid_i),
-      .timer_ready_o   (timer_ready_o),
-      .timer_i         (timer_i),
-      .tx_error_valid_i(tx_error_valid_i),
-      .tx_error_ready_o(tx_error_ready_o),
-      .tx_error_i      (tx_error_i),
-      .sent_valid_i    (seg_sent_valid_i),
-      .sent_ready_o    (seg_sent_ready_o),
-      .sent_i          (seg_sent_i),
-      .issue_o         (issue),
-      .event_o         (issue_event)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .slot_i           (arb_slot),
+      .tick_i           (tick_i),
+      .announce_check_i (steal_last),
+      .announced_valid_i(announced_valid),
+      .announced_id_i   (announced_id),
+      .commit_valid_i   (commit_open),
+      .commit_ready_o   (arb_commit_ready),
+      .commit_i         (commit_i),
+      .other_valid_i    (other_valid_i),
+      .other_ready_o    (other_ready_o),
+      .other_i          (other_i),
+      .cmd_valid_i      (cmd_valid_i && !cmd_pending),
+      .cmd_ready_o      (arb_cmd_ready),
+      .cmd_id_i         (cmd_i.id),
+      .grant_valid_i    (grant_valid_i),
+      .grant_ready_o    (grant_ready_o),
+      .grant_i          (grant_i),
+      .timer_valid_i    (timer_valid_i),
+      .timer_ready_o    (timer_ready_o),
+      .timer_i          (timer_i),
+      .tx_error_valid_i (tx_error_valid_i),
+      .tx_error_ready_o (tx_error_ready_o),
+      .tx_error_i       (tx_error_i),
+      .sent_valid_i     (seg_sent_valid_i),
+      .sent_ready_o     (seg_sent_ready_o),
+      .sent_i           (seg_sent_i),
+      .issue_o          (issue),
+      .commit_issue_o   (commit_issue),
+      .event_o          (issue_event)
   );
 
   assign cmd_ready_o = arb_cmd_ready && !cmd_pending;
@@ -232,9 +245,9 @@ module flt_conn #(
   logic check_asks;
   logic update_admitted;
 
-  assign admit_req_valid_o = issue && ooo_enable_i && issue_event.kind == EV_COMMIT &&
-      issue_event.payload_len != '0 && !issue_event.buffer.dropped && !issue_event.datagram;
-  assign admit_req_o = '{conn: issue_event.conn.id, pool: issue_event.buffer.buffer.pool};
+  assign admit_req_valid_o = commit_issue && ooo_enable && commit_i.hdr.payload_len != '0 &&
+      !commit_i.buffer.dropped && commit_i.hdr.cls != CLS_IPV4_FRAG;
+  assign admit_req_o = '{conn: commit_i.conn.id, pool: commit_i.buffer.buffer.pool};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,6 +297,8 @@ module flt_conn #(
   conn_event_t                      check_event;
   logic                             check_near;  // take the state of the event two ahead
   logic                             check_far;  // take the state of the event four ahead
+  logic                             check_near_n;  // inverted copies for the upper half
+  logic                             check_far_n;
   seq_t                             check_end_seq;
   logic                             update_valid;
   conn_event_t                      update_event;
@@ -370,10 +385,28 @@ module flt_conn #(
   assign ram_state = conn_state_t'(ram_rdata);
   assign forwarded = check_near || check_far;
 
+  // Each forwarding select drives every bit of the state. It is kept twice, with opposite
+  // polarity for the upper half of the word, because the flow merges two equal flops into one.
   always_comb begin
-    if (check_near) merged = out_fixed;
-    else if (check_far) merged = hold_state;
-    else merged = ram_state;
+    logic [StateBits-1:0] fixed_bits;
+    logic [StateBits-1:0] hold_bits;
+    logic [StateBits-1:0] ram_bits;
+    logic [StateBits-1:0] merged_bits;
+    fixed_bits = out_fixed;
+    hold_bits  = hold_state;
+    ram_bits   = ram_state;
+    for (int unsigned bit_index = 0; bit_index < StateBits; bit_index++) begin
+      if (bit_index < StateBits / 2) begin
+        if (check_near) merged_bits[bit_index] = fixed_bits[bit_index];
+        else if (check_far) merged_bits[bit_index] = hold_bits[bit_index];
+        else merged_bits[bit_index] = ram_bits[bit_index];
+      end else begin
+        if (!check_near_n) merged_bits[bit_index] = fixed_bits[bit_index];
+        else if (!check_far_n) merged_bits[bit_index] = hold_bits[bit_index];
+        else merged_bits[bit_index] = ram_bits[bit_index];
+      end
+    end
+    merged = conn_state_t'(merged_bits);
   end
 
   assign check_quarantined = quarantine[addr_t'(check_event.conn.id)];
@@ -443,6 +476,7 @@ module flt_conn #(
   // is checked, so the elapsed time can be taken a stage early.
   logic [31:0] challenge_start;
   logic [15:0] challenge_count;
+  logic [15:0] challenge_next;
   logic [31:0] update_elapsed;
   logic        challenge_expired;
   logic        challenge_allow;
@@ -453,10 +487,14 @@ module flt_conn #(
     update_elapsed <= check_event.tick - challenge_start;
   end
 
-  assign challenge_expired = update_elapsed[31:16] != '0 ||
-      update_elapsed[15:0] >= challenge_limit_i[31:16];
-  assign challenge_allow = challenge_expired ? challenge_limit_i[15:0] != '0 :
-      challenge_count < challenge_limit_i[15:0];
+  // The limit is an input port, so its compares are trees and the count is stepped ahead
+  assign challenge_expired = update_elapsed[31:16] != '0 || !below(
+      32'(update_elapsed[15:0]), 32'(challenge_limit_i[31:16])
+  );
+  assign challenge_allow = challenge_expired ? challenge_limit_i[15:0] != '0 : below(
+      32'(challenge_count), 32'(challenge_limit_i[15:0])
+  );
+  assign challenge_next = challenge_count + 16'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -467,7 +505,7 @@ module flt_conn #(
         challenge_start <= update_event.tick;
         challenge_count <= 16'(challenge_sent);
       end else begin
-        challenge_count <= challenge_count + 16'(challenge_sent);
+        if (challenge_sent) challenge_count <= challenge_next;
       end
     end
   end
@@ -507,7 +545,7 @@ module flt_conn #(
       .credit_i         (credits != '0),
       .holds_i          (update_holds),
       .admitted_i       (update_admitted),
-      .ooo_enable_i     (ooo_enable_i),
+      .ooo_enable_i     (ooo_enable),
       .send_i           (send_next),
       .state_o          (decided_state),
       .take_send_o      (take_send),
@@ -639,6 +677,8 @@ module flt_conn #(
       write_valid        <= 1'b0;
       check_near         <= 1'b0;
       check_far          <= 1'b0;
+      check_near_n       <= 1'b1;
+      check_far_n        <= 1'b1;
       update_writes      <= 1'b0;
       out_writes         <= 1'b0;
       cmd_pending        <= 1'b0;
@@ -660,6 +700,8 @@ module flt_conn #(
 
       check_near    <= ecc_valid && ecc_near;
       check_far     <= ecc_valid && !ecc_near && ecc_far;
+      check_near_n  <= !(ecc_valid && ecc_near);
+      check_far_n   <= !(ecc_valid && !ecc_near && ecc_far);
       update_writes <= check_is_abort || (!check_quarantined && !check_ram_error);
       out_writes    <= update_writes;
 
@@ -702,7 +744,8 @@ module flt_conn #(
     out_exc            <= exception_next;
     out_rsp            <= cmd_rsp_next;
     out_datagram       <= datagram;
-    if (cmd_ready_o && cmd_valid_i) cmd_held <= cmd_i;
+    // Loaded while no command is in the pipeline, so the handshake drives no enable
+    if (!cmd_pending) cmd_held <= cmd_i;
   end
 
   // WRITE-BACK
@@ -949,9 +992,14 @@ module flt_conn #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_busy == !ooo_init_done)
   else $error("flt_conn: state and island clears out of step");
 
+  a_forward_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_near_n == !check_near && check_far_n == !check_far)
+  else $error("flt_conn: forwarding select copies differ");
+
   a_insert_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    update_valid && update_act == flt_ooo_pkg::ACT_INSERT |-> ooo_enable_i)
+    update_valid && update_act == flt_ooo_pkg::ACT_INSERT |-> ooo_enable)
   else $error("flt_conn: island insert with the store disabled");
 
   a_admit_ready :

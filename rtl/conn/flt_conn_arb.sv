@@ -4,6 +4,9 @@ module flt_conn_arb (
     input  logic                             rst_ni,
     input  logic                             slot_i,
     input  logic                      [31:0] tick_i,
+    input  logic                             announce_check_i,   // slot after a steal operation
+    input  logic                             announced_valid_i,
+    input  flt_pkg::conn_id_t                announced_id_i,
     input  logic                             commit_valid_i,
     output logic                             commit_ready_o,
     input  flt_pkg::commit_event_t           commit_i,
@@ -29,6 +32,7 @@ module flt_conn_arb (
     input  flt_tso_pkg::tso_sent_t           sent_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic                             issue_o,
+    output logic                             commit_issue_o,
     output flt_conn_pkg::conn_event_t        event_o
 );
 
@@ -48,12 +52,19 @@ module flt_conn_arb (
   flt_conn_pkg::conn_event_t lower_event[LowerPorts];
 
   logic [LowerPorts-1:0] lower_valid;
+  logic [LowerPorts-1:0] lower_before[LowerPorts];  // rivals earlier in the rotation
   logic [LowerPorts-1:0] lower_ahead;  // a valid port comes earlier in the rotation
+  logic [LowerPorts-1:0] lower_pick;  // one-hot while any lower port is valid
   logic [LowerPorts-1:0] lower_ready;
   logic [LowerPorts-1:0] lower_grant;
   logic [LowerPorts-1:0] lower_mask;  // ports after the last lower grant
   logic [LowerPorts-1:0] next_mask;
+  logic [LowerPorts-1:0] lower_match;
+  logic commit_match;
   logic lower_any;
+  logic lower_select;  // the event is a lower port's
+  logic announced_ok;
+  logic slot;
   logic lower_open;
   logic lower_turn;
   logic [RunBits-1:0] commit_run;
@@ -70,15 +81,16 @@ module flt_conn_arb (
 
   always_comb begin
     for (int port = 0; port < LowerPorts; port++) begin
-      lower_ahead[port] = 1'b0;
       for (int rival = 0; rival < LowerPorts; rival++) begin
-        if (rival != port && lower_valid[rival]) begin
-          if (lower_mask[port]) lower_ahead[port] |= lower_mask[rival] && rival < port;
-          else lower_ahead[port] |= lower_mask[rival] || rival < port;
-        end
+        if (rival == port) lower_before[port][rival] = 1'b0;
+        else if (lower_mask[port]) lower_before[port][rival] = lower_mask[rival] && rival < port;
+        else lower_before[port][rival] = lower_mask[rival] || rival < port;
       end
+      lower_ahead[port] = |(lower_valid & lower_before[port]);
     end
   end
+
+  assign lower_pick = lower_valid & ~lower_ahead;
 
   always_comb begin
     for (int port = 0; port < LowerPorts; port++) begin
@@ -87,24 +99,41 @@ module flt_conn_arb (
     end
   end
 
+  // STEAL ANNOUNCEMENT
+  // In the slot after a steal operation only the announced connection may issue. Each port's
+  // connection is compared with the announced one ahead of the pick, so that no compare sits
+  // behind the event mux on the path from the valids to the readies.
+  always_comb begin
+    for (int port = 0; port < LowerPorts; port++) begin
+      lower_match[port] = announced_id_i == lower_event[port].conn.id;
+    end
+  end
+
+  assign commit_match = announced_id_i == commit_i.conn.id;
+  assign announced_ok = !announce_check_i || (announced_valid_i &&
+      (lower_select ? |(lower_pick & lower_match) : commit_match));
+
   // GRANTS
   // A waiting lower port takes the slot after CommitRun commit grants, so commits keep two slots in
   // three under any load.
-  assign lower_any        = |lower_valid;
-  assign lower_turn       = commit_run == RunBits'(CommitRun);
-  assign commit_ready_o   = slot_i && !(lower_turn && lower_any);
-  assign lower_open       = slot_i && (!commit_valid_i || lower_turn);
-  assign lower_ready      = {LowerPorts{lower_open}} & ~lower_ahead;
-  assign lower_grant      = lower_ready & lower_valid;
-  assign commit_grant     = commit_valid_i && commit_ready_o;
+  assign lower_any = |lower_valid;
+  assign lower_turn = commit_run == RunBits'(CommitRun);
+  assign lower_select = lower_any && (!commit_valid_i || lower_turn);
+  assign slot = slot_i && announced_ok;
+  assign commit_ready_o = slot && !(lower_turn && lower_any);
+  assign lower_open = slot && (!commit_valid_i || lower_turn);
+  assign lower_ready = {LowerPorts{lower_open}} & ~lower_ahead;
+  assign lower_grant = lower_ready & lower_valid;
+  assign commit_grant = commit_valid_i && commit_ready_o;
 
-  assign other_ready_o    = lower_ready[OtherPort];
-  assign cmd_ready_o      = lower_ready[CmdPort];
-  assign grant_ready_o    = lower_ready[GrantPort];
-  assign timer_ready_o    = lower_ready[TimerPort];
+  assign other_ready_o = lower_ready[OtherPort];
+  assign cmd_ready_o = lower_ready[CmdPort];
+  assign grant_ready_o = lower_ready[GrantPort];
+  assign timer_ready_o = lower_ready[TimerPort];
   assign tx_error_ready_o = lower_ready[ErrorPort];
-  assign sent_ready_o     = lower_ready[SentPort];
-  assign issue_o          = commit_grant || (lower_any && lower_open);
+  assign sent_ready_o = lower_ready[SentPort];
+  assign issue_o = commit_grant || (lower_any && lower_open);
+  assign commit_issue_o = commit_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,13 +212,14 @@ module flt_conn_arb (
     lower_event[SentPort].sent = 1'b1;
   end
 
+  // EVENT SELECT
   always_comb begin
-    event_o = commit_event;
-    if (!commit_valid_i || (lower_turn && lower_any)) begin
-      for (int port = LowerPorts - 1; port >= 0; port--) begin
-        if (lower_valid[port] && !lower_ahead[port]) event_o = lower_event[port];
-      end
+    logic [$bits(flt_conn_pkg::conn_event_t)-1:0] picked;
+    picked = '0;
+    for (int port = 0; port < LowerPorts; port++) begin
+      picked |= lower_event[port] & {$bits(flt_conn_pkg::conn_event_t) {lower_pick[port]}};
     end
+    event_o = lower_select ? flt_conn_pkg::conn_event_t'(picked) : commit_event;
   end
 
 `ifndef SYNTHESIS
@@ -204,7 +234,7 @@ module flt_conn_arb (
     if (!rst_ni) begin
       commit_wait <= 0;
       for (int port = 0; port < LowerPorts; port++) lower_wait[port] <= 0;
-    end else if (slot_i) begin
+    end else if (slot) begin
       commit_wait <= commit_valid_i && !commit_grant ? commit_wait + 1 : 0;
       for (int port = 0; port < LowerPorts; port++) begin
         lower_wait[port] <= lower_valid[port] && !lower_grant[port] ? lower_wait[port] + 1 : 0;
@@ -220,12 +250,12 @@ module flt_conn_arb (
 
   a_work_conserving :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slot_i && (commit_valid_i || lower_any) |-> issue_o)
+    slot && (commit_valid_i || lower_any) |-> issue_o)
   else $error("flt_conn_arb: slot left empty with a port valid");
 
   a_no_grant_off_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !slot_i |-> !commit_ready_o && lower_ready == '0)
+    !slot |-> !commit_ready_o && lower_ready == '0)
   else $error("flt_conn_arb: ready outside a slot");
 
   a_commit_run :

@@ -65,4 +65,62 @@ package flt_conn_pkg;
     logic [31:0]         credit_step;         // least growth worth an ACK
   } conn_checks_t;
 
+  // ARITHMETIC
+  // The flow maps a plain add or compare to a ripple carry chain, about 1.4 ns for 32 bits at the
+  // slow corner. Adds in the check stage and compares behind an input port take their carries
+  // from a prefix tree instead.
+  function automatic logic [31:0] add_prefix(logic [31:0] a, logic [31:0] b, logic carry_in);
+    logic [31:0] generated;
+    logic [31:0] propagated;
+    logic [31:0] carry;
+    generated    = a & b;
+    propagated   = a ^ b;
+    generated[0] = generated[0] | propagated[0] & carry_in;
+    for (int unsigned span = 1; span < 32; span *= 2) begin
+      for (int unsigned i = 31; i >= span; i--) begin
+        generated[i]  = generated[i] | propagated[i] & generated[i-span];
+        propagated[i] = propagated[i] & propagated[i-span];
+      end
+    end
+    carry = {generated[30:0], carry_in};
+    return a ^ b ^ carry;
+  endfunction
+
+  // a + b + c + low_in + carry_in, one carry-save row ahead of the prefix adder
+  function automatic logic [31:0] add_three(logic [31:0] a, logic [31:0] b, logic [31:0] c,
+                                            logic low_in, logic carry_in);
+    logic [31:0] sum;
+    logic [30:0] kept;
+    sum  = a ^ b ^ c;
+    kept = a[30:0] & b[30:0] | a[30:0] & c[30:0] | b[30:0] & c[30:0];
+    return add_prefix(sum, {kept, low_in}, carry_in);
+  endfunction
+
+  // a + b + c + d + low_in + carry_in, two carry-save rows ahead of the prefix adder
+  function automatic logic [31:0] add_four(logic [31:0] a, logic [31:0] b, logic [31:0] c,
+                                           logic [31:0] d, logic low_in, logic carry_in);
+    logic [31:0] sum;
+    logic [30:0] kept;
+    sum  = a ^ b ^ c;
+    kept = a[30:0] & b[30:0] | a[30:0] & c[30:0] | b[30:0] & c[30:0];
+    return add_three(sum, {kept, low_in}, d, 1'b0, carry_in);
+  endfunction
+
+  // Unsigned a < b, from 4-bit compares joined by a tree
+  function automatic logic below(logic [31:0] a, logic [31:0] b);
+    logic [7:0] less;
+    logic [7:0] same;
+    for (int unsigned g = 0; g < 8; g++) begin
+      less[g] = a[4*g+:4] < b[4*g+:4];
+      same[g] = a[4*g+:4] == b[4*g+:4];
+    end
+    for (int unsigned span = 1; span < 8; span *= 2) begin
+      for (int unsigned g = 2 * span - 1; g < 8; g += 2 * span) begin
+        less[g] = less[g] || same[g] && less[g-span];
+        same[g] = same[g] && same[g-span];
+      end
+    end
+    return less[7];
+  endfunction
+
 endpackage

@@ -31,14 +31,17 @@ module flt_conn_send (
   import flt_pkg::*;
   import flt_rtx_pkg::*;
   import flt_sched_pkg::*;
+  import flt_conn_pkg::add_prefix;
+  import flt_conn_pkg::add_three;
+  import flt_conn_pkg::add_four;
 
   localparam int unsigned W = WindowBits;  // short name for the window widths
   localparam int unsigned Steps = 7;  // grants of 1 to 64 whole segments
 
   // CHECK STAGE
   // Every value here is one add, subtract or compare against the merged state. Sums of three or
-  // four operands are carry-save trees ahead of one adder. All are taken modulo 2^32, which is
-  // exact because the flight and the peer window stay below 2^30.
+  // four operands are carry-save rows ahead of one prefix adder. All are taken modulo 2^32, which
+  // is exact because the flight and the peer window stay below 2^30.
   typedef struct packed {
     seq_t        ack;
     logic [31:0] wnd_new;
@@ -142,19 +145,20 @@ module flt_conn_send (
 
     check_d.cwnd_mss      = (W + 1)'(st.cwnd) + (W + 1)'(st.mss);
     check_d.cwnd_below    = st.cwnd < st.ssthresh;
-    check_d.slow_sum      = 32'(st.cwnd) + ack_i - st.snd_una;
-    check_d.acked_mss     = ack_i - st.snd_una - 32'(st.mss);
-    check_d.counted       = 32'(st.bytes_acked) + ack_i - st.snd_una;
-    check_d.counted_over  = 32'(st.bytes_acked) + ack_i - st.snd_una - 32'(st.cwnd);
-    check_d.deflate       = 32'(st.cwnd) - ack_i + st.snd_una;
-    check_d.deflate_mss   = 32'(st.cwnd) - ack_i + st.snd_una + 32'(st.mss);
-    check_d.full_sum      = st.snd_nxt - ack_i + 32'(st.mss);
+    check_d.slow_sum      = add_three(32'(st.cwnd), ack_i, ~st.snd_una, 1'b1, 1'b0);
+    check_d.acked_mss     = add_three(ack_i, ~st.snd_una, ~32'(st.mss), 1'b1, 1'b1);
+    check_d.counted       = add_three(32'(st.bytes_acked), ack_i, ~st.snd_una, 1'b1, 1'b0);
+    check_d.counted_over  = add_four(32'(st.bytes_acked), ack_i, ~st.snd_una, ~32'(st.cwnd), 1'b1,
+                                     1'b1);
+    check_d.deflate       = add_three(32'(st.cwnd), ~ack_i, st.snd_una, 1'b1, 1'b0);
+    check_d.deflate_mss   = add_four(32'(st.cwnd), ~ack_i, st.snd_una, 32'(st.mss), 1'b1, 1'b0);
+    check_d.full_sum      = add_three(st.snd_nxt, ~ack_i, 32'(st.mss), 1'b1, 1'b0);
     check_d.two_mss_above = two_mss > 32'(st.ssthresh);
-    check_d.three_mss     = 18'(two_mss) + 18'(st.mss);
+    check_d.three_mss     = 18'(add_prefix(two_mss, 32'(st.mss), 1'b0));
     check_d.five_mss      = (19'(st.mss) << 2) + 19'(st.mss);
 
-    check_d.room_tail     = st.send_tail - st.snd_nxt;
-    check_d.room_wnd      = st.snd_una + st.snd_wnd - st.snd_nxt;
+    check_d.room_tail     = add_prefix(st.send_tail, ~st.snd_nxt, 1'b1);
+    check_d.room_wnd      = add_three(st.snd_una, st.snd_wnd, ~st.snd_nxt, 1'b1, 1'b0);
 
     // Limited transmit of RFC 3042: each duplicate ACK outside recovery lends cwnd one SMSS
     limited               = '0;
@@ -166,10 +170,10 @@ module flt_conn_send (
         default: ;
       endcase
     end
-    check_d.room_cwnd   = st.snd_una + 32'(st.cwnd) + limited - st.snd_nxt;
+    check_d.room_cwnd   = add_four(st.snd_una, 32'(st.cwnd), limited, ~st.snd_nxt, 1'b1, 1'b0);
     check_d.edge_budget = st.snd_nxt + 32'(budget_i);
     check_d.edge_wnd    = st.snd_una + st.snd_wnd;
-    check_d.edge_cwnd   = st.snd_una + 32'(st.cwnd) + limited;
+    check_d.edge_cwnd   = add_three(st.snd_una, 32'(st.cwnd), limited, 1'b0, 1'b0);
     check_d.nxt_one     = st.snd_nxt + 32'd1;
 
     for (int k = 0; k < Steps; k++) begin

@@ -382,7 +382,7 @@ module tb_conn #(
             longest_wait[source] = slots_waited[source];
           waiting[source] = 0;
           if (saturated) saturated_accepts[source]++;
-        end else if (waiting[source] && dut.arb_slot && !(source == 0 && drain_hold)) begin
+        end else if (waiting[source] && dut.u_arb.slot && !(source == 0 && drain_hold)) begin
           slots_waited[source]++;
         end
       end
@@ -586,7 +586,7 @@ module tb_conn #(
       rtx_almost_full <= almost_full_percent != 0 && $urandom_range(99) < almost_full_percent;
       drain_hold <= drain_hold_percent != 0 && $urandom_range(99) < drain_hold_percent;
       if (commit_valid && commit_ready && drain_hold) fail("commit taken while the walk queue is short of room");
-      drain_hold_cycles += int'(drain_hold && commit_valid && dut.arb_slot);
+      drain_hold_cycles += int'(drain_hold && commit_valid && dut.u_arb.slot);
       exc_credit <= credits_to_give > 0 || $urandom_range(99) < credit_percent;
       if (credits_to_give > 0) credits_to_give--;
     end

@@ -243,7 +243,7 @@
     if (rst_ni && init_done && dut.slot) begin
       room_stalls += int'(!dut.ooo_ready);
       hold_stalls += int'(hold);
-      announce_losses += int'(!dut.announced_ok);
+      announce_losses += int'(!dut.u_arb.announced_ok);
     end
   end
 

@@ -505,7 +505,6 @@ Limits
   ``tb_ooo`` steals are requested by the testbench, and at the top level by
   ``flt_toe_steal``.
 - One steal runs at a time.
-- ``make synth-flt_ooo-100g`` met 1,876 ps with 165 ps of setup slack on the
-  RTL before the fields of an operation followed the slot parity
-  (doc/synth.rst). The present RTL has not been timed alone, and the unit
-  has not been placed.
+- At full size the unit meets 1,876 ps after synthesis, with 165 ps of setup
+  slack (``make synth-flt_ooo-100g``, doc/synth.rst). It has not been placed
+  or routed.

@@ -381,14 +381,14 @@ into its own module, which gives the same netlist.
      - 18
    * - ``flt_ooo``
      - both
-     - before the operation select followed the slot
+     - present
      - 224 fakeregfile_128x64
-     - 43,624
-     - 67,820
+     - 43,384
+     - 67,834
      - 165
-     - 29
+     - 28
      - ``out_plan`` to ``res_o``
-     - 12
+     - 18
    * - ``flt_bufmgr``
      - 100G
      - before the next link had its own ECC lane
@@ -643,7 +643,7 @@ is held, takes the admission request from the commit grant and registers the
 island strap. Each forwarding select is kept in two flops of opposite
 polarity, and the sums and the limit compares take their carries from prefix
 trees. ``flt_ooo`` takes the fields of an operation by the slot parity
-instead of the late event valid. The present RTL of both units has not been
+instead of the late event valid. The present RTL of ``flt_conn`` has not been
 timed yet.
 
 ``flt_place`` failed in the bank select of its context RAM, where a chain of
@@ -658,8 +658,8 @@ Not run
 
 No unit has been placed or routed, so every slack above excludes wire delay.
 
-The present RTL of every unit but ``flt_sched``, ``flt_lookup`` and
-``flt_rtx`` has not been synthesized. The rows above name the RTL that each
+The present RTL of every unit but ``flt_sched``, ``flt_ooo``, ``flt_lookup``
+and ``flt_rtx`` has not been synthesized. The rows above name the RTL that each
 was run on. The 4 x 25G build of ``flt_place`` has no run since the
 single-port tables, and its 100G build takes about 100 minutes.
 

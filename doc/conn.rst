@@ -1465,11 +1465,10 @@ Timing
 ------
 
 ``make synth-flt_conn-100g`` synthesizes the full build with ``flt_ooo``
-inside and times it before placement (doc/synth.rst). The last run, on the
-RTL before the changes below, failed by 454 ps, mostly on input-to-output
-paths from the valids to the readies, which get 40% of the period. The
-present RTL has not been timed yet. We have not run ``make pnr`` on this
-unit.
+inside and times it before placement (doc/synth.rst). It misses 1,876 ps by
+23 ps, on six input-to-output paths from ``other_valid_i`` to the readies of
+the lower ports, which get 40% of the period. Every path that starts or ends
+at a register meets timing. We have not run ``make pnr`` on this unit.
 
 The design choices that follow from timing are these:
 

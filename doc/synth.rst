@@ -371,14 +371,14 @@ into its own module, which gives the same netlist.
      - 8
    * - ``flt_conn``, with ``flt_ooo`` inside
      - both
-     - before the arbiter and check-stage timing changes
+     - present
      - 30 fakeram7_2048x39, 224 fakeregfile_128x64
-     - 113,742
-     - 179,478
-     - -454
+     - 115,206
+     - 179,670
+     - -23
      - 26
-     - ``cmd_valid_i`` to ``cmd_ready_o``
-     - 18
+     - ``other_valid_i`` to ``cmd_ready_o``
+     - 13
    * - ``flt_ooo``
      - both
      - present
@@ -423,8 +423,8 @@ into its own module, which gives the same netlist.
      - 100G
      -
      - 201 fakeram, 1,487 fakeregfile
-     - 877,799
-     - 1,202,301
+     - 879,263
+     - 1,202,493
      -
      -
      -
@@ -459,7 +459,7 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
    * - ``flt_conn``, with ``flt_ooo``
      - 30
      - 224
-     - before the arbiter and check-stage timing changes
+     - present RTL
    * - ``flt_bufmgr``
      - 128
      - 320
@@ -622,29 +622,13 @@ gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
 Failing paths
 -------------
 
-``flt_conn`` failed by 454 ps in the run before the arbiter and check-stage
-timing changes. Its failing endpoints fell into these groups:
-
-- the readies and ``admit_req_valid_o``, from the valids through the
-  rotation, the compare with the announced connection behind the event mux,
-  and the enable of the 370-bit command register (-454 ps). An
-  input-to-output path gets 40% of the period,
-- the check stage of the send rules, where each forwarding select drives
-  more than 700 loads through a buffer chain and the sums of three and four
-  operands were ripple carry chains (-130 ps),
-- the challenge ACK limit, whose compares with ``challenge_limit_i`` mapped
-  to a 16-stage ripple chain (-102 ps),
-- ``ooo_enable_i`` through the outcome logic to the timer request (-61 ps),
-- ``cmd_valid_i`` to the read address of the island record macros (-33 ps).
-
-The present RTL compares the announced connection with each port's
-connection ahead of the pick, loads the command register while no command
-is held, takes the admission request from the commit grant and registers the
-island strap. Each forwarding select is kept in two flops of opposite
-polarity, and the sums and the limit compares take their carries from prefix
-trees. ``flt_ooo`` takes the fields of an operation by the slot parity
-instead of the late event valid. The present RTL of ``flt_conn`` has not been
-timed yet.
+``flt_conn`` fails by 23 ps on the path from ``other_valid_i`` to
+``cmd_ready_o``. The only other failing endpoints are the readies of the
+other lower ports, from the same input, by about 10 ps. All six are
+input-to-output paths, which get 40% of the period. They run through the
+rotation of the lower ports and, for the slot after a steal operation,
+through the compare of each port's connection with the announced one. Every
+path that starts or ends at a register meets timing.
 
 ``flt_place`` failed in the bank select of its context RAM, where a chain of
 40 buffers fanned one select bit out to the 32-way read mux (1.5 ns). The
@@ -658,8 +642,8 @@ Not run
 
 No unit has been placed or routed, so every slack above excludes wire delay.
 
-The present RTL of every unit but ``flt_sched``, ``flt_ooo``, ``flt_lookup``
-and ``flt_rtx`` has not been synthesized. The rows above name the RTL that each
+The present RTL of every unit but ``flt_sched``, ``flt_conn``, ``flt_ooo``,
+``flt_lookup`` and ``flt_rtx`` has not been synthesized. The rows above name the RTL that each
 was run on. The 4 x 25G build of ``flt_place`` has no run since the
 single-port tables, and its 100G build takes about 100 minutes.
 

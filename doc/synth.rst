@@ -374,24 +374,24 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      - 8
    * - ``flt_conn``, with ``flt_ooo`` inside
      - both
-     - before the delayed-ACK cancel was removed
+     - present
      - 30 fakeram7_2048x39, 224 fakeregfile_128x64
-     - 113,080
-     - 179,382
-     - -321
+     - 115,206
+     - 179,670
+     - -23
      - 26
-     - ``grant_valid_i`` to ``timer_ready_o``
-     - 14
+     - ``other_valid_i`` to ``cmd_ready_o``
+     - 13
    * - ``flt_ooo``
      - both
      - present
      - 224 fakeregfile_128x64
-     - 43,624
-     - 67,820
+     - 43,384
+     - 67,834
      - 165
-     - 29
+     - 28
      - ``out_plan`` to ``res_o``
-     - 12
+     - 18
    * - ``flt_bufmgr``
      - 100G
      - present
@@ -432,6 +432,16 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      - 33
      - ``in_beat_i.data`` to ``ranges_q``
      - 26
+   * - ``flt_rtx``
+     - both
+     - present
+     - 448 fakeregfile_128x64
+     - 120,475
+     - 139,591
+     - 52
+     - 23
+     - ``tick_i`` to the tick count ``now``
+     - 19
    * - total of the present or latest row of each unit
      - 100G
      -
@@ -472,7 +482,7 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
    * - ``flt_conn``, with ``flt_ooo``
      - 30
      - 224
-     - before the delayed-ACK cancel was removed
+     - present RTL
    * - ``flt_bufmgr``
      - 128
      - 320
@@ -480,7 +490,7 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
    * - ``flt_rtx``
      - 0
      - 448
-     - before the single-port tables
+     - present RTL
    * - ``flt_ackgen``
      - 0
      - 320
@@ -623,32 +633,17 @@ gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
      - 12
      - checksum accumulator of landing slot 11, ``beat_sum`` to ``acc_carry``
      - 20
-   * - ``flt_rtx``
-     - both
-     - 116,419
-     - 448 fakeregfile
-     - -153
-     - 23
-     - ``req_i.ts_echo`` to the request queue
-     - 27
 
 Failing paths
 -------------
 
-``flt_conn`` fails by 321 ps on the path from ``grant_valid_i`` to
-``timer_ready_o``, through the event arbiter. An input-to-output path gets
-40% of the period here, and 14 levels of logic do not fit it. The path does
-not touch the state RAM. It was not worked on for lack of time, so this is
-its only figure.
-
-``flt_rtx`` failed in the earlier run on the path from the ``ts_echo`` field
-of ``req_i`` into the request queue. The queue entry held the age of the
-echoed timestamp (``ts_seen - req_i.ts_echo``), so a 32-bit subtract sat
-behind the input delay, and the flow mapped it as a ripple carry chain (15
-``MAJ`` cells on the path). The queue now holds the timestamp clock of the
-cycle the request was accepted, and the age is taken at the queue head, where
-both operands come from registers. The unit was not timed again on the
-present RTL.
+``flt_conn`` fails by 23 ps on the path from ``other_valid_i`` to
+``cmd_ready_o``. The only other failing endpoints are the readies of the
+other lower ports, from the same input, by about 10 ps. All six are
+input-to-output paths, which get 40% of the period. They run through the
+rotation of the lower ports and, for the slot after a steal operation,
+through the compare of each port's connection with the announced one. Every
+path that starts or ends at a register meets timing.
 
 ``flt_place`` failed in the bank select of its context RAM, where a chain of
 40 buffers fanned one select bit out to the 32-way read mux (1.5 ns). The
@@ -662,9 +657,9 @@ Not run
 
 No unit has been placed or routed, so every slack above excludes wire delay.
 
-The present RTL of ``flt_conn``, ``flt_rtx``, ``flt_place``, ``flt_egress``,
-``flt_axi``, ``flt_ctrl_regs`` and ``flt_ctrl_cmd`` has not been synthesized,
-nor the 4 x 25G builds of ``flt_rx_parse`` and ``flt_bufmgr``. The rows above
+The present RTL of ``flt_place``, ``flt_egress``, ``flt_axi``,
+``flt_ctrl_regs`` and ``flt_ctrl_cmd`` has not been synthesized, nor the
+4 x 25G builds of ``flt_rx_parse`` and ``flt_bufmgr``. The rows above
 name the RTL that each was run on. The 4 x 25G build of ``flt_place`` has no run since the
 single-port tables, and its 100G build takes about 100 minutes.
 

@@ -276,9 +276,11 @@ module flt_ooo #(
       .steal_o     (merge_steal)
   );
 
+  // The record is a data register, so the flag is qualified by the stage valid to be known after reset
   always_comb begin
     holds_o = 1'b0;
     for (int i = 0; i < MaxIslands; i++) holds_o |= update_record.island[i].valid;
+    holds_o &= update_valid;
   end
 
   // CONTROL REGISTERS

@@ -249,38 +249,47 @@ module flt_place_host_copy
 
   // BURSTS
   // A burst is requested only once all of its beats sit in the stage, so W
-  // never waits for the segment buffer.
+  // never waits for the segment buffer. The length and last flag of the next
+  // burst are registered from the values that the load or the step leaves, so
+  // the request depends on flops alone.
   logic                      burst_active_q;
   logic                      burst_ring_q;
   slot_t                     burst_slot_q;
   logic  [  AxiAddrBits-1:0] burst_addr_q;
   logic  [BeatCountBits-1:0] beats_left_q;
   logic  [BeatCountBits-1:0] staged_beats_q;
-  logic  [BeatCountBits-1:0] page_beats;
-  logic  [BeatCountBits-1:0] burst_beats;
-  logic                      burst_last;
+  logic  [BeatCountBits-1:0] burst_beats_q;
+  logic                      burst_last_q;
   logic                      burst_taken;
   logic  [             12:0] page_next;
+  logic  [BeatCountBits-1:0] step_left;
+  logic  [BeatCountBits-1:0] load_beats;
+  logic  [BeatCountBits-1:0] step_beats;
 
-  assign burst_load = !burst_active_q && burst_head_valid;
-  assign page_beats = BeatCountBits'(8'd128 - {1'b0, burst_addr_q[11:5]});
+  function automatic logic [BeatCountBits-1:0] burst_length(logic [6:0] page_beat,
+                                                            logic [BeatCountBits-1:0] beats_left);
+    logic [BeatCountBits-1:0] page_beats;
+    logic [BeatCountBits-1:0] length;
+    page_beats = BeatCountBits'(8'd128 - {1'b0, page_beat});
+    length = BeatCountBits'(AxiMaxBeats);
+    if (page_beats < length) length = page_beats;
+    if (beats_left < length) length = beats_left;
+    return length;
+  endfunction
 
-  always_comb begin
-    burst_beats = BeatCountBits'(AxiMaxBeats);
-    if (page_beats < burst_beats) burst_beats = page_beats;
-    if (beats_left_q < burst_beats) burst_beats = beats_left_q;
-  end
-
-  assign burst_last  = burst_beats == beats_left_q;
-  assign wr_valid_o  = burst_active_q && staged_beats_q >= burst_beats;
+  assign burst_load  = !burst_active_q && burst_head_valid;
+  assign wr_valid_o  = burst_active_q && staged_beats_q >= burst_beats_q;
   assign burst_taken = wr_valid_o && wr_ready_i;
-  assign page_next   = {1'b0, burst_addr_q[11:0]} + {burst_beats[7:0], 5'b0};
+  assign page_next   = {1'b0, burst_addr_q[11:0]} + {burst_beats_q[7:0], 5'b0};
+  assign step_left   = beats_left_q - burst_beats_q;
+  assign load_beats  = burst_length(burst_head.addr[11:5], burst_head.beats);
+  assign step_beats  = burst_length(page_next[11:5], step_left);
 
   always_comb begin
     wr_o      = '0;
     wr_o.addr = burst_addr_q;
-    wr_o.len  = 4'(burst_beats - 1'b1);
-    wr_o.tag  = make_tag(2'(SrcCopy), burst_ring_q, burst_last, burst_slot_q);
+    wr_o.len  = 4'(burst_beats_q - 1'b1);
+    wr_o.tag  = make_tag(2'(SrcCopy), burst_ring_q, burst_last_q, burst_slot_q);
   end
 
   logic [1:0] staged_in;
@@ -294,6 +303,8 @@ module flt_place_host_copy
       burst_slot_q   <= '0;
       burst_addr_q   <= '0;
       beats_left_q   <= '0;
+      burst_beats_q  <= '0;
+      burst_last_q   <= 1'b0;
       staged_beats_q <= '0;
     end else begin
       if (burst_load) begin
@@ -302,14 +313,18 @@ module flt_place_host_copy
         burst_slot_q   <= burst_head.slot;
         burst_addr_q   <= burst_head.addr;
         beats_left_q   <= burst_head.beats;
+        burst_beats_q  <= load_beats;
+        burst_last_q   <= load_beats == burst_head.beats;
       end else if (burst_taken) begin
-        beats_left_q <= beats_left_q - burst_beats;
+        beats_left_q <= step_left;
+        burst_beats_q <= step_beats;
+        burst_last_q <= step_beats == step_left;
         burst_addr_q[11:0] <= page_next[11:0];
         if (page_next[12]) burst_addr_q[AxiAddrBits-1:12] <= burst_addr_q[AxiAddrBits-1:12] + 1'b1;
-        if (burst_last) burst_active_q <= 1'b0;
+        if (burst_last_q) burst_active_q <= 1'b0;
       end
       staged_beats_q <= staged_beats_q + BeatCountBits'(staged_in)
-          - (burst_taken ? burst_beats : '0);
+          - (burst_taken ? burst_beats_q : '0);
     end
   end
 
@@ -417,7 +432,7 @@ module flt_place_host_copy
 
   a_no_page_cross :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_o |-> {1'b0, burst_addr_q[11:0]} + {burst_beats[7:0], 5'b0} <= 13'h1000)
+      wr_valid_o |-> {1'b0, burst_addr_q[11:0]} + {burst_beats_q[7:0], 5'b0} <= 13'h1000)
   else $error("flt_place_host_copy: burst crosses 4 KiB");
 
   a_aligned :

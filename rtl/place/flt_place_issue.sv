@@ -133,13 +133,17 @@ module flt_place_issue
 
   // QUEUE
   // Jobs wait in arrival order and the oldest one whose connection has no parked job leaves, so a
-  // parked connection holds back only its own jobs. Entries above the one taken move down a place.
+  // parked connection holds back only its own jobs. The entry taken is masked for one cycle and
+  // removed in the next, when the entries above it move down a place. The shift then depends on flops
+  // only, because the load that takes an entry ends a long path through the burst checks.
   job_issue_t [    IssueDepth-1:0] queue;
   logic       [IssueCountBits-1:0] queue_count;
   logic       [    IssueDepth-1:0] queue_held;  // a job of its connection is parked
   logic       [    IssueDepth-1:0] queue_open;
   logic       [    IssueDepth-1:0] queue_pick;  // oldest open entry, one-hot
-  logic       [    IssueDepth-1:0] queue_shift;  // the picked entry and those above it
+  logic       [    IssueDepth-1:0] queue_shift;  // the removed entry and those above it
+  logic       [    IssueDepth-1:0] removal_q;  // entry taken in the last cycle, one-hot or zero
+  logic                            removing;
   logic       [    IssueDepth-1:0] queue_other_open;  // open and not the current job's connection
   logic       [    IssueDepth-1:0] queue_chain;
   logic                            queue_valid;
@@ -155,7 +159,7 @@ module flt_place_issue
       for (int slot = 0; slot < MaxPorts; slot++) begin
         queue_held[place] |= parked_valid[slot] && parked[slot].conn.id == queue[place].conn.id;
       end
-      queue_open[place] = 32'(place) < 32'(queue_count) && !queue_held[place];
+      queue_open[place] = 32'(place) < 32'(queue_count) && !queue_held[place] && !removal_q[place];
       queue_other_open[place] = queue_open[place] && queue[place].conn.id != job.conn.id;
       queue_chain[place] = queue[place].chain;
     end
@@ -163,11 +167,14 @@ module flt_place_issue
 
   always_comb begin
     logic below;
-    below = 1'b0;
+    logic removed;
+    below   = 1'b0;
+    removed = 1'b0;
     for (int place = 0; place < IssueDepth; place++) begin
       queue_pick[place]  = queue_open[place] && !below;
       below              = below || queue_open[place];
-      queue_shift[place] = below;
+      removed            = removed || removal_q[place];
+      queue_shift[place] = removed;
     end
   end
 
@@ -180,18 +187,26 @@ module flt_place_issue
 
   assign queue_valid = |queue_open;
   assign queue_push = issue_valid_i;
-  assign queue_tail = queue_count - IssueCountBits'(queue_ready);
-  assign issue_count_o = queue_count;
+  assign removing = |removal_q;
+  assign queue_tail = queue_count - IssueCountBits'(removing);
+  assign issue_count_o = queue_tail;
 
+  // An entry taken above the one being removed moves down with it
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) queue_count <= '0;
-    else queue_count <= queue_tail + IssueCountBits'(queue_push);
+    if (!rst_ni) begin
+      queue_count <= '0;
+      removal_q   <= '0;
+    end else begin
+      queue_count <= queue_tail + IssueCountBits'(queue_push);
+      removal_q   <= '0;
+      if (queue_ready) removal_q <= (queue_pick & ~queue_shift) | ((queue_pick & queue_shift) >> 1);
+    end
   end
 
   always_ff @(posedge clk_i) begin
     for (int place = 0; place < IssueDepth - 1; place++) begin
       if (queue_push && 32'(queue_tail) == place) queue[place] <= issue_i;
-      else if (queue_ready && queue_shift[place]) queue[place] <= queue[place+1];
+      else if (queue_shift[place]) queue[place] <= queue[place+1];
     end
     if (queue_push && 32'(queue_tail) == IssueDepth - 1) queue[IssueDepth-1] <= issue_i;
   end
@@ -298,19 +313,28 @@ module flt_place_issue
   end
 
   // BURST LENGTH
-  // A burst holds at most 16 beats, so one that starts inside a beat is shorter than 512 bytes.
-  dist_t length;
-  logic  digest;
-  logic  digest_range;
-  logic  digest_first;
+  // A burst holds at most 16 beats, so one that starts inside a beat is shorter than 512 bytes. The
+  // shortest distance is found by comparing every pair at once, and an earlier term wins a tie.
+  localparam int unsigned Terms = 4 + Ranges;
+
+  dist_t              length;
+  dist_t [ Terms-1:0] terms;
+  logic  [ Terms-1:0] term_least;
+  logic               digest;
+  logic               digest_range;
+  logic               digest_first;
+
+  assign terms = {dist_range, dist_ring, dist_page, dist_job, dist_beats};
 
   always_comb begin
-    length = dist_beats;
-    if (dist_job < length) length = dist_job;
-    if (dist_page < length) length = dist_page;
-    if (dist_ring < length) length = dist_ring;
-    for (int range = 0; range < Ranges; range++) begin
-      if (dist_range[range] < length) length = dist_range[range];
+    length = '0;
+    for (int term = 0; term < Terms; term++) begin
+      term_least[term] = 1'b1;
+      for (int other = 0; other < Terms; other++) begin
+        if (other < term && terms[other] <= terms[term]) term_least[term] = 1'b0;
+        if (other > term && terms[other] < terms[term]) term_least[term] = 1'b0;
+      end
+      length |= term_least[term] ? terms[term] : '0;
     end
   end
 
@@ -318,7 +342,14 @@ module flt_place_issue
   assign digest = |in_range;
   assign digest_range = !in_range[0];
   assign digest_first = at_range_start[digest_range];
-  assign last_burst = length == dist_job;
+
+  // The job ends with this burst when no other term is shorter than its distance
+  always_comb begin
+    last_burst = 1'b1;
+    for (int term = 0; term < Terms; term++) begin
+      if (terms[term] < dist_job) last_burst = 1'b0;
+    end
+  end
 
   // DIGEST START STATE
   logic             chain_valid;
@@ -358,12 +389,21 @@ module flt_place_issue
   assign digest_ok = !digest || digest_first || chained || point_ready;
   assign free_room = !job.chain || free_in_ready;
 
-  // A burst still short of LeadBytes waits, or parks while there is other work
-  logic data_ok;
+  // A burst still short of LeadBytes waits, or parks while there is other work. The end of the burst
+  // is checked for every length term at once and the shortest term's result is taken, to keep the
+  // adder off the path behind the length compare.
+  logic             data_ok;
+  logic [Terms-1:0] term_data_ok;
 
-  assign data_ok = data_in(
-      job.wait_data, job.port, buffer, data_end_t'(source) + data_end_t'(length)
-  );
+  always_comb begin
+    for (int term = 0; term < Terms; term++) begin
+      term_data_ok[term] = data_in(
+          job.wait_data, job.port, buffer, data_end_t'(source) + data_end_t'(terms[term])
+      );
+    end
+  end
+
+  assign data_ok = |(term_data_ok & term_least);
   assign emit = state == ST_EMIT && status.live && digest_ok && entry_free_valid_i && out_ready
       && free_room && data_ok;
   assign park = state == ST_EMIT && status.live && !data_ok && !job.chain
@@ -601,7 +641,7 @@ module flt_place_issue
 
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_i |-> 32'(queue_count) < IssueDepth);
+      issue_valid_i |-> 32'(issue_count_o) < IssueDepth);
 
   a_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -236,8 +236,9 @@ cycles. A burst ends at the first of:
 - the ring end,
 - the start or end of a digest range, so a burst is wholly inside or outside.
 
-Each distance is saturated to ten bits in the first cycle, so the minimum is a
-narrow tree. The host address is the ring base ORed with the ring offset,
+Each distance is saturated to ten bits in the first cycle. In the second, every
+pair of distances is compared at once and the shortest is selected, the
+earlier one in the list above on a tie. The host address is the ring base ORed with the ring offset,
 because the base is aligned to the ring size. Speculative jobs set
 ``wait_data``. A job found dead is dropped at its next burst.
 
@@ -260,8 +261,12 @@ instead:
   order.
 
 The issue queue is 16 places in flops. Every place compares its connection
-with the four parking places, a priority encoder picks the oldest open place,
-and the places above it move down by one as it leaves.
+with the four parking places, and a priority encoder picks the oldest open
+place. The place taken is masked in the next cycle and removed at its end,
+when the places above it move down by one. The shift therefore depends on
+flops alone and not on the burst decision that ends a job. The count given to
+the front leaves the masked place out, so the front sees the same room as if
+the place had left at once.
 
 Without parking, a 9,018-byte frame at 25 Gb/s would hold the issuer for
 about 1,540 cycles while the three other ports fill the issue queue. With
@@ -827,14 +832,15 @@ Timing
 
 Every stage is one read cycle and one decide-and-write cycle. The front
 compares sequence numbers in parallel (spec, chain start, job range) and
-selects, the issuer computes seven subtractions, then a ten-bit minimum and
-one add, and the confirm stage compares written, threshold and newest against
+selects, the issuer computes seven subtractions, then compares the six
+distances pairwise, and the confirm stage compares written, threshold and newest against
 each candidate in parallel. The gate release compares both candidates for
 written (the old one and the advancing record's end) with both candidates for
 threshold and newest (the stored ones and the new request) at once and
 selects, so no subtract waits for another. The window takes two stages of its
 own behind the ACK queue. The issuer's due test is a 15-bit add and compare against the registered
-progress of the job's port, and a parked job is tested against the end of its
+progress of the job's port, made for every distance in parallel with the
+pairwise compare and taken for the shortest one. A parked job is tested against the end of its
 next burst, stored when it was parked. The drain start is chosen in the front's select
 cycle, and the walker registers each descriptor before it cuts the piece. The
 issue queue compares its 16 connections with the four parking places and

@@ -113,8 +113,10 @@ take turns. It has three stages joined by queues:
    bits 4 to 0 carry the row number or the byte count of the last beat.
 #. The burst issuer splits the frame into bursts of at most 16 beats that never
    cross a 4 KiB boundary. A burst is requested only when all of its beats
-   are in the stage, so W never waits for the segment buffer. The last beat's
-   strobes cover only the frame's bytes.
+   are in the stage, so W never waits for the segment buffer. The length and
+   last flag of each burst are registered as the frame is loaded or the burst
+   before is taken, so the request comes from flops. The last beat's strobes
+   cover only the frame's bytes.
 #. The free queue sends one compare-and-free per frame with a buffer, after
    the frame's last row has returned from the segment buffer. The expected
    owner is ``OWN_INFLIGHT`` with id and generation zero, which is the owner

@@ -494,8 +494,9 @@ transmit pass-through buffer. The 4 x 25G build has 3,164 macros. Its top
 level holds 284 register files, with 80 for the four receive port FIFOs,
 and it adds the 80 of the ``flt_egress`` port FIFOs and the 32 of the
 ``flt_sched`` connection ports. Its ``flt_bufmgr`` and
-``flt_place`` are counted from their 100G runs, because neither has a 4 x 25G
-run since the single-port tables.
+``flt_place`` are counted from their 100G runs. ``flt_bufmgr`` has no 4 x 25G
+run since the single-port tables, and the one 4 x 25G run of ``flt_place``
+since then recorded its slack alone.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -505,7 +506,10 @@ the run before the single-port tables, and the ``flt_bufmgr`` row shows the
 macros before its holder-list heads moved. A later 100G run of ``flt_place``,
 on the RTL before the drain walker and ACK gate changes, took 101 minutes and
 gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
--689 ps. Its hold slack was not recorded.
+-689 ps. Its hold slack was not recorded. A 4 x 25G run
+(``make synth-flt_place-4x25g``) on the RTL before the issuer and copy-engine
+changes failed setup by 790 ps on a 20-level path from ``burst_addr_q`` of the
+copy engine. Its other figures were not recorded.
 
 .. list-table:: Earlier full-size runs, not repeated on the present RTL
    :header-rows: 1
@@ -637,10 +641,40 @@ present RTL.
 
 ``flt_place`` failed in the bank select of its context RAM, where a chain of
 40 buffers fanned one select bit out to the 32-way read mux (1.5 ns). The
-wrappers now keep the select one-hot, which leaves about 17 levels of logic
-between the read data and the write-back of the same RAM. Its row is from the
-run before that change. The later run fails by 689 ps from the issuer to its
-issue queue.
+wrappers now keep the select one-hot. Its row is from the run before that
+change. The later runs fail by 689 ps from the issuer to its issue queue
+(100G) and by 790 ps on a path from the copy engine's burst address
+(4 x 25G).
+
+We timed the 4 x 25G build of the RTL before the issuer and copy-engine changes
+once more, with every failing endpoint listed, in the 1/16 configuration that
+``make pnr-flt_place-4x25g`` synthesizes. The run was the flow's ``synth``
+step on ``syn/config.mk`` with ``UNIT=flt_place BUILD=4x25g SIZE=small``,
+followed by ``syn/timing.tcl`` with ``report_checks -slack_max 0`` over every
+endpoint, so no make target gives its figures. Hold slack is 4 ps, and setup
+fails by 709 ps at 39,695 endpoints, in these groups:
+
+- The issuer's burst decision (distances, length, emit, job end) into its own
+  queue, the entry and job tables, its free queue and its output register,
+  down to -644 ps. The worst path of all (-709 ps) starts at the front's
+  ``cancel_conn_o`` and ends in the issue queue.
+- The drain walker, from ``desc_rsp_i`` to ``beyond_end`` (-640 ps) and from
+  ``buffer_end`` to the ``desc_o`` port (-400 ps).
+- The host queues, from ``exc_i`` through the exception ring into the copy
+  engine's job queues (-572 ps), from the copy engine's burst address
+  (-535 ps), from ``irq_mod_time_i`` into the interrupt timer (-293 ps) and
+  from the producer counts into the ring claims (-231 ps).
+- The confirm stage, from ``fail_conn_o`` into the completion queues, the
+  context RAM and the ACK gate (-496 ps).
+- The front, from ``cancel_conn_o`` into the connection-pipeline queue and the
+  context RAMs (-393 ps), and from ``drain_i`` (-257 ps).
+
+The present RTL takes the burst length and the queue shift off the issuer's
+long paths and registers the length of the copy engine's next burst (see Jobs
+and bursts and Timing in the placement note, and Copy engine in the host
+queues note). The other groups were not worked on. Neither build of the
+present RTL has finished ``make synth``, so the effect of these changes at
+full size is not measured.
 
 Not run
 -------
@@ -649,8 +683,8 @@ No unit has been placed or routed, so every slack above excludes wire delay.
 
 The present RTL of every unit but ``flt_sched``, ``flt_ooo`` and
 ``flt_lookup`` has not been synthesized. The rows above name the RTL that each
-was run on. The 4 x 25G build of ``flt_place`` has no run since the
-single-port tables, and its 100G build takes about 100 minutes.
+was run on. Neither build of ``flt_place`` has been synthesized on the
+present RTL. A full-size run takes about 100 minutes on an idle machine.
 
 The ``flt_toe`` runs cannot time the paths that start or end at a unit port
 (see Top-level run), so the glue logic between units is not timed.

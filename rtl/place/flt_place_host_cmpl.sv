@@ -199,17 +199,22 @@ module flt_place_host_cmpl
   // completion not yet signalled, and a raise by either rule restarts both.
   logic [15:0] pending_q;
   logic [15:0] ticks_q;
+  logic [15:0] pending_plus;
+  logic [15:0] ticks_plus;
   logic [15:0] pending_next;
   logic [15:0] ticks_next;
   logic        timing;
   logic        count_hit;
   logic        time_hit;
 
-  assign pending_next = pending_q + 16'(written);
+  // Limits are compared with the incremented counts, so no adder sits behind the register inputs
+  assign pending_plus = pending_q + 1'b1;
+  assign ticks_plus = ticks_q + 1'b1;
   assign timing = pending_q != '0 && mod_time_i != '0;
-  assign ticks_next = ticks_q + 16'(timing && tick_i);
-  assign count_hit = written && pending_next >= mod_count_i;
-  assign time_hit = timing && tick_i && ticks_next >= mod_time_i;
+  assign pending_next = written ? pending_plus : pending_q;
+  assign ticks_next = timing && tick_i ? ticks_plus : ticks_q;
+  assign count_hit = written && pending_plus >= mod_count_i;
+  assign time_hit = timing && tick_i && ticks_plus >= mod_time_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

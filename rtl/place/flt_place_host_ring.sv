@@ -199,7 +199,8 @@ module flt_place_host_ring
     assign fill = post_valid_i;
     assign fill_post = '{job: post_i, tail: tail_i};
     assign flush_valid = 1'b0;
-    assign flush_post = fill_post;
+    // A credit ring never flushes. A constant word keeps the post input off the copy handoff's timing paths.
+    assign flush_post = '0;
     assign post_ready_o = 1'b0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

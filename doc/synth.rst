@@ -669,12 +669,28 @@ fails by 709 ps at 39,695 endpoints, in these groups:
 - The front, from ``cancel_conn_o`` into the connection-pipeline queue and the
   context RAMs (-393 ps), and from ``drain_i`` (-257 ps).
 
-The present RTL takes the burst length and the queue shift off the issuer's
-long paths and registers the length of the copy engine's next burst (see Jobs
-and bursts and Timing in the placement note, and Copy engine in the host
-queues note). The other groups were not worked on. Neither build of the
-present RTL has finished ``make synth``, so the effect of these changes at
-full size is not measured.
+The present RTL changes the first and third groups:
+
+- The issuer compares its length terms pairwise and checks the data reach of
+  every term in parallel, and the entry it takes from the issue queue is
+  removed one cycle later, so the queue shift depends on flops alone (see Jobs
+  and bursts and Timing in the placement note).
+- The copy engine registers the length and last flag of its next burst (see
+  Copy engine in the host queues note).
+- The exception ring ties the flush word, which it never uses, so ``exc_i`` no
+  longer reaches the copy engine's job queues through it.
+- The interrupt moderation compares its limits with the incremented counts, so
+  no adder sits behind ``irq_mod_time_i`` and ``irq_mod_count_i``.
+
+The drain walker, the confirm stage, the front and the ring claims were not
+worked on. Neither build of the present RTL has finished ``make synth``, so
+the effect of these changes on the unit is not measured. Synthesized alone in
+the 4 x 25G build, with a copy of ``syn/config.mk`` that adds them as units and
+the same SDC (30% of the period on each side of every module port),
+``flt_place_issue`` meets setup with 112 ps (57,429 cells) and
+``flt_place_host`` with 16 ps (104,879 cells), both with hold slack above
+30 ps. The same run of ``flt_place_issue`` on the RTL before these changes
+fails setup by 883 ps at 8,168 endpoints.
 
 Not run
 -------

@@ -507,7 +507,7 @@ macros before its holder-list heads moved. A later 100G run of ``flt_place``,
 on the RTL before the drain walker and ACK gate changes, took 101 minutes and
 gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
 -689 ps. Its hold slack was not recorded. A 4 x 25G run
-(``make synth-flt_place-4x25g``) on the RTL before the issuer and copy-engine
+(``make synth-flt_place-4x25g``) on the RTL before the issuer and host-queue
 changes failed setup by 790 ps on a 20-level path from ``burst_addr_q`` of the
 copy engine. Its other figures were not recorded.
 
@@ -646,8 +646,8 @@ change. The later runs fail by 689 ps from the issuer to its issue queue
 (100G) and by 790 ps on a path from the copy engine's burst address
 (4 x 25G).
 
-We timed the 4 x 25G build of the RTL before the issuer and copy-engine changes
-once more, with every failing endpoint listed, in the 1/16 configuration that
+We timed the 4 x 25G build of the RTL before the changes listed below once
+more, with every failing endpoint listed, in the 1/16 configuration that
 ``make pnr-flt_place-4x25g`` synthesizes. The run was the flow's ``synth``
 step on ``syn/config.mk`` with ``UNIT=flt_place BUILD=4x25g SIZE=small``,
 followed by ``syn/timing.tcl`` with ``report_checks -slack_max 0`` over every

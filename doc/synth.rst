@@ -6,12 +6,12 @@ Flow
 
 ``make synth`` takes the design at full size through the synthesis step of
 the ASAP7 OpenROAD reference flow and times the netlist at the slow corner. It
-runs outside CI. ``SYNTH_UNITS`` lists 15 unit tops and ``flt_toe``, whose
-run takes everything outside those units. Each run goes in
-``$(SYNTH_OUT)/<unit>-<build>`` (``build/synth`` by default), ``SYNTH_JOBS``
-runs at a time (three by default) with one thread each. ``syn/config.mk`` and
-``syn/constraints.sdc`` are the only flow inputs, and ``make pnr`` is to use
-the same two files.
+runs outside CI. ``SYNTH_UNITS`` lists 15 unit tops, the second instance of
+``flt_tso`` and ``flt_toe``, whose run takes everything outside those units.
+Each run goes in ``$(SYNTH_OUT)/<unit>-<build>`` (``build/synth`` by
+default), ``SYNTH_JOBS`` runs at a time (three by default) with one thread
+each. ``syn/config.mk`` and ``syn/constraints.sdc`` are the only flow inputs,
+and ``make pnr`` uses the same two files (doc/layout.rst).
 
 The config selects the run by three variables:
 
@@ -22,6 +22,14 @@ The config selects the run by three variables:
 - ``BUILD`` is ``100g`` or ``4x25g`` and sets the ``CFG`` parameter of the unit.
 - ``SIZE`` is ``full`` or ``small``, where ``small`` takes the 1/16
   configurations that ``make pnr`` uses.
+
+A unit runs with the parameters that ``flt_toe`` gives its instance
+(``syn/units.mk``). ``flt_axi`` has three write and five read clients and the
+ordering masks of the top level, and ``flt_sched`` skips SACK answers.
+``flt_tso`` has two instances in ``flt_tso_pair``, so the run ``flt_tso`` is
+the new-data path and ``flt_tso_retx`` the retransmission path with its
+512-beat buffer. Runs before this rule took the defaults of each unit, which
+for ``flt_axi`` are four write and three read clients.
 
 Units whose RTL reads the port fields of the configuration (``flt_rx_parse``,
 ``flt_bufmgr``, ``flt_egress``, ``flt_ctrl_regs``, ``flt_place``,

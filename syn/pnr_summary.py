@@ -6,6 +6,7 @@ from pathlib import Path
 CHECK = re.compile(r"^slack (WC|BC) (setup|hold) (-?[\d.]+)$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 CELLS = re.compile(r"^Cell type report:.*?^\s+Total\s+(\d+)", re.MULTILINE | re.DOTALL)
+FILL = re.compile(r"^\s+Fill cell\s+(\d+)", re.MULTILINE)
 CORNER_CHECKS = [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]
 
 
@@ -25,8 +26,14 @@ def read_run(root, run):
     counts = VIOLATIONS.findall((logs / "5_2_route.log").read_text())
     if not counts:
         raise ValueError("no violation count in the detailed route log")
-    cells = CELLS.search((logs / "6_report.log").read_text())
-    return routed.group(1) == "1", int(counts[-1]), slacks, cells.group(1) if cells else "-"
+    # Cells placed, fill cells left out
+    report = (logs / "6_report.log").read_text()
+    cells = CELLS.search(report)
+    fill = FILL.search(report)
+    if cells is None:
+        raise ValueError("no cell count in the final report")
+    placed = int(cells.group(1)) - (int(fill.group(1)) if fill else 0)
+    return routed.group(1) == "1", int(counts[-1]), slacks, str(placed)
 
 
 def main():

@@ -320,6 +320,26 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
    :header-rows: 1
    :widths: 12 7 14 22 8 8 7 7 10 5
 
+   * - ``flt_sched``
+     - 100G
+     - present
+     - 1 fakeram7_128x64, 6 fakeram7_2048x39
+     - 21,151
+     - 23,390
+     - 363
+     - 15
+     - ``sack_answer_i`` to the retransmission job queue
+     - 13
+   * - ``flt_sched``
+     - 4 x 25G
+     - present
+     - 1 fakeram7_128x64, 6 fakeram7_2048x39, 32 fakeregfile_128x64
+     - 21,955
+     - 32,300
+     - 319
+     - 16
+     - ``count`` to the ``waiting_o`` port
+     - 15
    * - unit
      - build
      - RTL
@@ -330,26 +350,6 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      - hold slack (ps)
      - worst path
      - levels
-   * - ``flt_sched``
-     - 100G
-     - present
-     - 1 fakeram7_128x64, 6 fakeram7_2048x39
-     - 16,267
-     - 22,705
-     - 467
-     - 15
-     - ``sack_answer_i`` to the retransmission job queue
-     - 13
-   * - ``flt_sched``
-     - 4 x 25G
-     - present
-     - 1 fakeram7_128x64, 6 fakeram7_2048x39, 32 fakeregfile_128x64
-     - 17,588
-     - 31,685
-     - 386
-     - 16
-     - ``sack_answer_i`` to the retransmission job queue
-     - 12
    * - ``flt_ackgen``
      - both
      - before pure ACKs were ordered behind data
@@ -380,6 +380,16 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      - 11
      - ``u_issue.seg_slot_o`` to ``front_pending_q``
      - 8
+   * - ``flt_tso_retx``
+     - 100G
+     - present
+     - 144 fakeregfile_128x64, 15 fakeregfile_64x64
+     - 256,891
+     - 78,315
+     - 166
+     - 11
+     - ``resume_seq_i`` to ``resume_behind_q``
+     - 26
    * - ``flt_conn``, with ``flt_ooo`` inside
      - both
      - present
@@ -450,12 +460,62 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      - 23
      - ``tick_i`` to the tick count ``now``
      - 19
-   * - total of the present or latest row of each unit
+   * - ``flt_axi``
+     - 100G
+     - present
+     - none
+     - 20,719
+     - 2,815
+     - 88
+     - 37
+     - ``rd_req_valid_i`` to the ``rd_req_ready_o`` port
+     - 7
+   * - ``flt_ctrl_regs``
+     - 100G
+     - present
+     - none
+     - 11,133
+     - 1,754
+     - 255
+     - 35
+     - ``pwrite_i`` to the ``prdata_o`` port
+     - 6
+   * - ``flt_ctrl_regs``
+     - 4 x 25G
+     - present
+     - none
+     - 11,286
+     - 1,761
+     - 352
+     - 37
+     - ``pwdata_i`` to the ``pslverr_o`` port
+     - 7
+   * - ``flt_ctrl_cmd``
+     - 100G
+     - present
+     - none
+     - 11,288
+     - 1,557
+     - 152
+     - 28
+     - ``cc_ring_i`` to the ``wr_beat_o`` port
+     - 6
+   * - ``flt_egress``
+     - 100G
+     - present
+     - none
+     - 23,997
+     - 3,281
+     - 170
+     - 40
+     - FCS ``state`` to ``out_crc_o``
+     - 28
+   * - total of the present 100G row of each unit
      - 100G
      -
-     - 201 fakeram, 1,049 fakeregfile
-     - 944,319
-     - 1,090,499
+     - 201 fakeram, 1,656 fakeregfile
+     - 1,395,832
+     - 1,318,785
      -
      -
      -
@@ -471,9 +531,9 @@ Macro count of the whole design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every module of both builds is now in a run, so the count below is taken from
-``make synth`` runs alone, on the RTL that each row names. ``flt_tso`` is
-counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
-``flt_place`` is taken from its latest run. The 100G build has 2,993 macros.
+``make synth`` runs alone, on the RTL that each row names. ``flt_tso_pair``
+holds two segmentation paths, ``flt_tso`` and ``flt_tso_retx``, and
+``flt_place`` is taken from its latest run. The 100G build has 2,977 macros.
 
 .. list-table:: Macros of the 100G build at full size
    :header-rows: 1
@@ -503,9 +563,9 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
      - 0
      - 320
      - present RTL
-   * - ``flt_tso``, two instances
+   * - ``flt_tso`` and ``flt_tso_retx``
      - 0
-     - 350
+     - 334
      - present RTL
    * - ``flt_lookup``
      - 36
@@ -525,13 +585,13 @@ counted twice, because ``flt_tso_pair`` holds two segmentation paths, and
      - before the drain walker and ACK gate changes
    * - total
      - 201
-     - 2,792
+     - 2,776
      -
 
 Of the 224 register files of the top level, 160 hold the per-connection
 counter banks (4,096 x 224 and 4,096 x 64 bits), 32 the newest TSval sent on
 each connection (``flt_tso_stamp``), 20 the receive port FIFO and 12 the
-transmit pass-through buffer. The 4 x 25G build has 3,165 macros. Its top
+transmit pass-through buffer. The 4 x 25G build has 3,149 macros. Its top
 level holds 284 register files, with 80 for the four receive port FIFOs,
 and it adds the 80 of the ``flt_egress`` port FIFOs and the 32 of the
 ``flt_sched`` connection ports. Its ``flt_bufmgr`` and
@@ -581,14 +641,6 @@ copy engine. Its other figures were not recorded.
      - ``wr_beat_i`` to the bottom entries of free-list cache 2
      - 15
    * - ``flt_egress``
-     - 100G
-     - 23,808
-     - none
-     - 116
-     - 36
-     - FCS ``state`` to ``out_crc_o``
-     - 29
-   * - ``flt_egress``
      - 4 x 25G
      - 51,450
      - 80 fakeregfile
@@ -596,30 +648,6 @@ copy engine. Its other figures were not recorded.
      - 21
      - FCS ``state`` to ``out_crc_o``
      - 29
-   * - ``flt_axi``
-     - both
-     - 23,629
-     - none
-     - 382
-     - 37
-     - ``rd_req_valid_i`` to ``rd_req_ready_o``
-     - 5
-   * - ``flt_ctrl_regs``
-     - 100G
-     - 10,021
-     - none
-     - 98
-     - 36
-     - ``paddr_i`` to ``prdata_o``
-     - 4
-   * - ``flt_ctrl_regs``
-     - 4 x 25G
-     - 9,945
-     - none
-     - 78
-     - 37
-     - ``paddr_i`` to ``prdata_o``
-     - 7
    * - ``flt_place``
      - 100G
      - 459,495
@@ -629,14 +657,6 @@ copy engine. Its other figures were not recorded.
      - context RAM bank select to the context RAM write data, in
        ``flt_place_confirm``
      - 17
-   * - ``flt_ctrl_cmd``
-     - both
-     - 10,288
-     - none
-     - 212
-     - 35
-     - ``cc_ring_i`` to ``wr_beat_o``
-     - 6
    * - ``flt_tso``
      - both
      - 135,033

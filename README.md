@@ -230,8 +230,8 @@ has no run line).
 unit top. Every run of the present RTL that was made meets 533 MHz but two: `flt_conn` misses it by 23 ps
 (`make synth-flt_conn-100g`) and `flt_place` was not synthesized again after its issuer and host-queue
 changes (see Known issues). Recovery and removal slack are positive in every run that reported them. From
-`make synth` runs alone, on the RTL that doc/synth.rst names for each unit, the 100G build has 2,993 macros
-and the 4 x 25G build 3,165.
+`make synth` runs alone, on the RTL that doc/synth.rst names for each unit, the 100G build has 2,977 macros
+and the 4 x 25G build 3,149.
 
 ## Known issues
 

@@ -71,3 +71,40 @@ changes a constraint.
   so nearly every input that reaches a flop directly misses hold at ``BC``
   by up to about 150 ps before repair. ``flt_ctrl_cmd`` and ``flt_axi`` hit
   the cap with hold still negative.
+
+Results
+-------
+
+Every figure below was measured by ``make pnr-<unit>-<build>`` and read by
+``syn/pnr_summary.py``. Cells are the placed standard cells without fill
+cells, so they include the timing-repair buffers. Slack is in picoseconds
+after extraction.
+
+.. list-table:: Layouts at 1/16 size
+   :header-rows: 1
+   :widths: 18 8 10 8 8 10 10 10 10
+
+   * - run
+     - RTL
+     - cells
+     - routed
+     - router violations
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+   * - ``flt_ctrl_cmd-100g``
+     - present
+     - 20,098
+     - yes
+     - 0
+     - 103
+     - 60
+     - 491
+     - 24
+
+``flt_ctrl_cmd`` takes 11,511 cells from synthesis. The repair after the
+clock tree added 5,374 hold buffers, nearly all on inputs that reach a flop
+directly, and 8,752 repair buffers remain in the final design. Its detailed
+route took 110 minutes and 5 GB on two threads, on a machine loaded with
+other work.

@@ -60,11 +60,11 @@ module flt_conn_arb (
   logic [LowerPorts-1:0] lower_mask;  // ports after the last lower grant
   logic [LowerPorts-1:0] next_mask;
   logic [LowerPorts-1:0] lower_match;
+  logic [LowerPorts-1:0] lower_hit;  // no steal announcement to miss, or the port's own matches it
   logic commit_match;
+  logic commit_hit;
   logic lower_any;
   logic lower_select;  // the event is a lower port's
-  logic announced_ok;
-  logic slot;
   logic lower_open;
   logic lower_turn;
   logic [RunBits-1:0] commit_run;
@@ -100,9 +100,9 @@ module flt_conn_arb (
   end
 
   // STEAL ANNOUNCEMENT
-  // In the slot after a steal operation only the announced connection may issue. Each port's
-  // connection is compared with the announced one ahead of the pick, so that no compare sits
-  // behind the event mux on the path from the valids to the readies.
+  // In the slot after a steal operation only the announced connection may issue. Each port gates
+  // its own ready with the compare of its own connection, so the pick and the event mux stay off
+  // the path from the valids to the readies. Only the picked port can be granted anyway.
   always_comb begin
     for (int port = 0; port < LowerPorts; port++) begin
       lower_match[port] = announced_id_i == lower_event[port].conn.id;
@@ -110,8 +110,9 @@ module flt_conn_arb (
   end
 
   assign commit_match = announced_id_i == commit_i.conn.id;
-  assign announced_ok = !announce_check_i || (announced_valid_i &&
-      (lower_select ? |(lower_pick & lower_match) : commit_match));
+  assign commit_hit = !announce_check_i || (announced_valid_i && commit_match);
+  assign lower_hit = {LowerPorts{!announce_check_i}} |
+      ({LowerPorts{announced_valid_i}} & lower_match);
 
   // GRANTS
   // A waiting lower port takes the slot after CommitRun commit grants, so commits keep two slots in
@@ -119,10 +120,9 @@ module flt_conn_arb (
   assign lower_any = |lower_valid;
   assign lower_turn = commit_run == RunBits'(CommitRun);
   assign lower_select = lower_any && (!commit_valid_i || lower_turn);
-  assign slot = slot_i && announced_ok;
-  assign commit_ready_o = slot && !(lower_turn && lower_any);
-  assign lower_open = slot && (!commit_valid_i || lower_turn);
-  assign lower_ready = {LowerPorts{lower_open}} & ~lower_ahead;
+  assign commit_ready_o = slot_i && commit_hit && !(lower_turn && lower_any);
+  assign lower_open = slot_i && (!commit_valid_i || lower_turn);
+  assign lower_ready = {LowerPorts{lower_open}} & ~lower_ahead & lower_hit;
   assign lower_grant = lower_ready & lower_valid;
   assign commit_grant = commit_valid_i && commit_ready_o;
 
@@ -132,7 +132,7 @@ module flt_conn_arb (
   assign timer_ready_o = lower_ready[TimerPort];
   assign tx_error_ready_o = lower_ready[ErrorPort];
   assign sent_ready_o = lower_ready[SentPort];
-  assign issue_o = commit_grant || (lower_any && lower_open);
+  assign issue_o = commit_grant || |lower_grant;
   assign commit_issue_o = commit_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -226,8 +226,13 @@ module flt_conn_arb (
   // ASSERTIONS
   localparam int unsigned LowerWaitLimit = LowerPorts * (CommitRun + 1) - 1;
 
+  logic announced_ok;  // the picked event may issue
+  logic slot;  // open slot, for the wait bounds
   int unsigned commit_wait;
   int unsigned lower_wait  [LowerPorts];
+
+  assign announced_ok = lower_select ? |(lower_pick & lower_hit) : commit_hit;
+  assign slot = slot_i && announced_ok;
 
   // Slots spent waiting, for the bound checks
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,10 +258,26 @@ module flt_conn_arb (
     slot && (commit_valid_i || lower_any) |-> issue_o)
   else $error("flt_conn_arb: slot left empty with a port valid");
 
-  a_no_grant_off_slot :
+  a_no_ready_off_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !slot |-> !commit_ready_o && lower_ready == '0)
+    !slot_i |-> !commit_ready_o && lower_ready == '0)
   else $error("flt_conn_arb: ready outside a slot");
+
+  a_no_grant_off_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !slot |-> !issue_o)
+  else $error("flt_conn_arb: grant in a slot lost to the steal announcement");
+
+  a_announced_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    announce_check_i && issue_o |-> announced_valid_i && event_o.conn.id == announced_id_i)
+  else $error("flt_conn_arb: connection %0d issued after a steal, %0d announced", event_o.conn.id,
+               announced_id_i);
+
+  a_ready_announced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    announce_check_i |-> (!commit_ready_o || (announced_valid_i && commit_match)) &&
+        (lower_ready & ~({LowerPorts{announced_valid_i}} & lower_match)) == '0)
+  else $error("flt_conn_arb: ready after a steal for a connection not announced");
 
   a_commit_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(commit_run) <= CommitRun)

@@ -297,8 +297,10 @@ module flt_conn #(
   conn_event_t                      check_event;
   logic                             check_near;  // take the state of the event two ahead
   logic                             check_far;  // take the state of the event four ahead
-  logic                             check_near_n;  // inverted copies for the upper half
+  logic                             check_near_n;  // inverted copies
   logic                             check_far_n;
+  logic                             check_any;  // either, for the second and fourth quarters
+  logic                             check_any_n;
   seq_t                             check_end_seq;
   logic                             update_valid;
   conn_event_t                      update_event;
@@ -385,8 +387,9 @@ module flt_conn #(
   assign ram_state = conn_state_t'(ram_rdata);
   assign forwarded = check_near || check_far;
 
-  // Each forwarding select drives every bit of the state. It is kept twice, with opposite
-  // polarity for the upper half of the word, because the flow merges two equal flops into one.
+  // Each forwarding select drives every bit of the state. The first select of the mux is kept in
+  // four flops, one per quarter of the word, and the second in two. Copies differ in polarity or
+  // in function (near, or either match), because the flow merges two equal flops into one.
   always_comb begin
     logic [StateBits-1:0] fixed_bits;
     logic [StateBits-1:0] hold_bits;
@@ -396,15 +399,28 @@ module flt_conn #(
     hold_bits  = hold_state;
     ram_bits   = ram_state;
     for (int unsigned bit_index = 0; bit_index < StateBits; bit_index++) begin
-      if (bit_index < StateBits / 2) begin
-        if (check_near) merged_bits[bit_index] = fixed_bits[bit_index];
-        else if (check_far) merged_bits[bit_index] = hold_bits[bit_index];
-        else merged_bits[bit_index] = ram_bits[bit_index];
-      end else begin
-        if (!check_near_n) merged_bits[bit_index] = fixed_bits[bit_index];
-        else if (!check_far_n) merged_bits[bit_index] = hold_bits[bit_index];
-        else merged_bits[bit_index] = ram_bits[bit_index];
-      end
+      unique case (bit_index / (StateBits / 4))
+        0: begin
+          if (check_near) merged_bits[bit_index] = fixed_bits[bit_index];
+          else if (check_far) merged_bits[bit_index] = hold_bits[bit_index];
+          else merged_bits[bit_index] = ram_bits[bit_index];
+        end
+        1: begin
+          if (!check_any) merged_bits[bit_index] = ram_bits[bit_index];
+          else if (check_far) merged_bits[bit_index] = hold_bits[bit_index];
+          else merged_bits[bit_index] = fixed_bits[bit_index];
+        end
+        2: begin
+          if (!check_near_n) merged_bits[bit_index] = fixed_bits[bit_index];
+          else if (!check_far_n) merged_bits[bit_index] = hold_bits[bit_index];
+          else merged_bits[bit_index] = ram_bits[bit_index];
+        end
+        default: begin
+          if (check_any_n) merged_bits[bit_index] = ram_bits[bit_index];
+          else if (!check_far_n) merged_bits[bit_index] = hold_bits[bit_index];
+          else merged_bits[bit_index] = fixed_bits[bit_index];
+        end
+      endcase
     end
     merged = conn_state_t'(merged_bits);
   end
@@ -679,6 +695,8 @@ module flt_conn #(
       check_far          <= 1'b0;
       check_near_n       <= 1'b1;
       check_far_n        <= 1'b1;
+      check_any          <= 1'b0;
+      check_any_n        <= 1'b1;
       update_writes      <= 1'b0;
       out_writes         <= 1'b0;
       cmd_pending        <= 1'b0;
@@ -702,6 +720,8 @@ module flt_conn #(
       check_far     <= ecc_valid && !ecc_near && ecc_far;
       check_near_n  <= !(ecc_valid && ecc_near);
       check_far_n   <= !(ecc_valid && !ecc_near && ecc_far);
+      check_any     <= ecc_valid && (ecc_near || ecc_far);
+      check_any_n   <= !(ecc_valid && (ecc_near || ecc_far));
       update_writes <= check_is_abort || (!check_quarantined && !check_ram_error);
       out_writes    <= update_writes;
 
@@ -994,7 +1014,8 @@ module flt_conn #(
 
   a_forward_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    check_near_n == !check_near && check_far_n == !check_far)
+    check_near_n == !check_near && check_far_n == !check_far &&
+        check_any == (check_near || check_far) && check_any_n == !check_any)
   else $error("flt_conn: forwarding select copies differ");
 
   a_insert_enabled :

@@ -229,7 +229,7 @@ module flt_conn_arb (
   logic announced_ok;  // the picked event may issue
   logic slot;  // open slot, for the wait bounds
   int unsigned commit_wait;
-  int unsigned lower_wait  [LowerPorts];
+  int unsigned lower_wait[LowerPorts];
 
   assign announced_ok = lower_select ? |(lower_pick & lower_hit) : commit_hit;
   assign slot = slot_i && announced_ok;
@@ -270,8 +270,7 @@ module flt_conn_arb (
   a_announced_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     announce_check_i && issue_o |-> announced_valid_i && event_o.conn.id == announced_id_i)
-  else $error("flt_conn_arb: connection %0d issued after a steal, %0d announced", event_o.conn.id,
-               announced_id_i);
+  else $error("flt_conn_arb: connection %0d issued after a steal", event_o.conn.id);
 
   a_ready_announced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

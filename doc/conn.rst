@@ -319,10 +319,11 @@ follow these rules, and at most one port takes an item.
   the command's block can be held in one register. A command waits, for the
   turn and the rotation, only from the cycle in which the previous
   command's response appears.
-- In the slot after a steal operation of ``flt_ooo``, only the event whose
-  connection was announced to ``flt_ooo`` in the cycle before may be
-  accepted. Every ready is low otherwise, and this is the one case in which
-  a ready depends on the valids.
+- In the slot after a steal operation of ``flt_ooo``, each ready is also
+  low unless its own port's item is for the connection announced to
+  ``flt_ooo`` in the cycle before. Only an event of that connection can then
+  be accepted, and when the port first in line holds another connection's
+  event the slot stays empty.
 
 The lower ports are, in rotation order after reset, the other-event port,
 the command port, the grant port, the timer port, the read-error port and
@@ -1465,23 +1466,28 @@ Timing
 ------
 
 ``make synth-flt_conn-100g`` synthesizes the full build with ``flt_ooo``
-inside and times it before placement (doc/synth.rst). It misses 1,876 ps by
-23 ps, on six input-to-output paths from ``other_valid_i`` to the readies of
-the lower ports, which get 40% of the period. Every path that starts or ends
-at a register meets timing. We have not run ``make pnr`` on this unit.
+inside and times it before placement (doc/synth.rst). It meets 1,876 ps with
+81 ps of setup slack and 26 ps of hold slack. The worst path runs from the
+forwarding select ``check_far`` through the merged state into the check
+register of the send rules (``full_sum``), 29 levels. The input-to-output
+paths to the readies, which get 40% of the period, are not among the twenty
+worst endpoints. We have not run ``make pnr`` on this unit.
 
 The design choices that follow from timing are these:
 
-- The readies depend on the valids of the other ports only through the
-  rotation and, in the slot after a steal operation, through a compare of
-  the announced connection with each port's connection, made ahead of the
-  pick.
+- The readies depend on the valids only through the turn and the rotation,
+  which take an AND and OR of the valids. In the slot after a steal
+  operation each port's ready also takes the compare of its own connection
+  with the announced one, so neither the pick nor the event mux lies between
+  the valids and the readies.
 - The command register is loaded in every cycle in which no command is
   held, and the admission request is taken from the commit grant, so the
   acceptance of an event drives no wide enable or select.
 - Each forwarding select of the check stage drives every bit of the state.
-  It is kept in two flops of opposite polarity, one for each half of the
-  word, because the flow merges two equal flops.
+  The first select of the mux is kept in four flops, one for each quarter of
+  the word, and the second in two, one for each half. The copies differ in
+  polarity or in function (a near match, or either match), because the flow
+  merges two equal flops.
 - The flow maps a plain add or compare to a ripple carry chain. The sums of
   the send rules' check stage and the compares with ``challenge_limit_i``
   take their carries from prefix trees, and the challenge count is stepped

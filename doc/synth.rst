@@ -297,7 +297,7 @@ after a net that it drives: ``header_q`` appears as ``event_d``.
 Units
 ~~~~~
 
-The ``flt_bufmgr``, ``flt_lookup``, ``flt_frag``, ``flt_rx_parse`` and 100G
+The ``flt_conn``, ``flt_bufmgr``, ``flt_lookup``, ``flt_frag``, ``flt_rx_parse`` and 100G
 ``flt_ackgen`` rows come from single runs (``make synth-<unit>-100g``), two at a
 time on a loaded machine, which took 10 to 80 minutes each.
 Their recovery slack is 1,118 ps or more and their removal slack 54 ps or
@@ -376,12 +376,12 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      - both
      - present
      - 30 fakeram7_2048x39, 224 fakeregfile_128x64
-     - 115,206
-     - 179,670
-     - -23
+     - 114,152
+     - 179,568
+     - 81
      - 26
-     - ``other_valid_i`` to ``cmd_ready_o``
-     - 13
+     - ``check_far`` to ``full_sum`` in the check register of the send rules
+     - 29
    * - ``flt_ooo``
      - both
      - present
@@ -453,7 +453,7 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      -
      -
 
-Every unit above but ``flt_conn`` meets timing at 1,876 ps. ``flt_sched`` had
+Every unit above meets timing at 1,876 ps. ``flt_sched`` had
 8,192 flops of list bits and 96 register files (128 in the 4 x 25G build)
 before. The file list of ``flt_conn`` now brings in ``flt_ooo``, which
 ``flt_conn`` instantiates, so its row holds the 224 register files of the
@@ -636,14 +636,6 @@ gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
 
 Failing paths
 -------------
-
-``flt_conn`` fails by 23 ps on the path from ``other_valid_i`` to
-``cmd_ready_o``. The only other failing endpoints are the readies of the
-other lower ports, from the same input, by about 10 ps. All six are
-input-to-output paths, which get 40% of the period. They run through the
-rotation of the lower ports and, for the slot after a steal operation,
-through the compare of each port's connection with the announced one. Every
-path that starts or ends at a register meets timing.
 
 ``flt_place`` failed in the bank select of its context RAM, where a chain of
 40 buffers fanned one select bit out to the 32-way read mux (1.5 ns). The

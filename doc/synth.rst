@@ -514,8 +514,8 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      - 100G
      -
      - 201 fakeram, 1,656 fakeregfile
-     - 1,395,832
-     - 1,318,785
+     - 1,394,778
+     - 1,318,683
      -
      -
      -

@@ -227,11 +227,11 @@ below) and the four-port transmit rate on 4,096 connections (it passed at 127.1 
 has no run line).
 
 `make synth` runs each unit at full size, with the `flt_toe` run taking the glue and the modules under no
-unit top. Every run of the present RTL that was made meets 533 MHz but two: `flt_conn` misses it by 23 ps
-(`make synth-flt_conn-100g`) and `flt_place` was not synthesized again after its issuer and host-queue
-changes (see Known issues). Recovery and removal slack are positive in every run that reported them. From
-`make synth` runs alone, on the RTL that doc/synth.rst names for each unit, the 100G build has 2,977 macros
-and the 4 x 25G build 3,149.
+unit top. Every unit run made on the present RTL meets 533 MHz, with recovery and removal slack positive
+where the summary read them; `flt_conn` now meets it with 81 ps (`make synth-flt_conn-100g`) and `flt_rtx`
+with 52 ps (`make synth-flt_rtx-100g`). `flt_place` and the segmentation path `flt_tso` were not
+synthesized again on the present RTL (see Known issues). From `make synth` runs alone, on the RTL that
+doc/synth.rst names for each unit, the 100G build has 2,977 macros and the 4 x 25G build 3,149.
 
 ## Known issues
 
@@ -241,9 +241,18 @@ Features not built or not complete:
   once they get there. A per-port count of granted bytes returned by egress would fix it (doc/sched.rst).
 - `make formal` covers the FIFOs only, and the eqy proof of M06 runs in the mutant stage. `make coverage`
   instruments `rtl/` only (`dv/coverage.vlt`). `make pnr` is not part of the project yet.
-- `make synth`: `flt_place` misses 533 MHz by 689 ps in the issuer and takes 101 minutes, and `flt_conn`
-  misses it by 321 ps on `grant_valid_i` to `timer_ready_o`. The `flt_toe` runs do not time the
-  glue logic between units, because the unit tops are emptied there. Of the placement table restructure (doc/place.rst,
+- `make synth` fails on `flt_place`. The last full-size runs missed 533 MHz by 790 ps in the 4 x 25G build
+  (from the copy engine's burst address) and 689 ps in the 100G build (issuer to issue queue), both on RTL
+  before the issuer, copy-engine and host-queue changes, which have not been through a full-size run (about
+  100 minutes on an idle machine). On the RTL before those changes, a 1/16 run of the 4 x 25G build failed
+  by 709 ps at 39,695 endpoints in five groups: the issuer (mended, the module alone now +112 ps), the
+  host queues (mended but for the ring claims at -231 ps, the module alone +16 ps), the drain walker
+  (-640 ps, `desc_rsp_i` to `beyond_end`), the confirm stage (-496 ps, `fail_conn_o` into the completion
+  queues) and the front (-393 ps, `cancel_conn_o` into the context RAMs); the last three are not worked
+  (doc/synth.rst). `flt_tso` was last run on the RTL before the final review change of the ACK generator
+  (232 ps); its rerun was stopped by the memory limit of a loaded machine. The 4 x 25G builds of
+  `flt_rx_parse`, `flt_bufmgr` and `flt_egress` were not run again either. The `flt_toe` runs do not time
+  the glue logic between units, because the unit tops are emptied there. Of the placement table restructure (doc/place.rst,
   rows PT1 to PT5) the burst counts, record indices, releases by job index and the remove ticket are built;
   the mark and failure epochs with their revalidation scan and the slot free lists are not, so cancel, kill
   and failure marks still compare the connection with every job and entry. The ACK templates (256

@@ -229,8 +229,9 @@ has no run line).
 `make synth` runs each unit at full size, with the `flt_toe` run taking the glue and the modules under no
 unit top. Every unit run made on the present RTL meets 533 MHz, with recovery and removal slack positive
 where the summary read them; `flt_conn` now meets it with 81 ps (`make synth-flt_conn-100g`) and `flt_rtx`
-with 52 ps (`make synth-flt_rtx-100g`). `flt_place` and the segmentation path `flt_tso` were not
-synthesized again on the present RTL (see Known issues). From `make synth` runs alone, on the RTL that
+with 52 ps (`make synth-flt_rtx-100g`), and the retransmission path of segmentation, now a run of its own,
+with 166 ps (`make synth-flt_tso_retx-100g`). `flt_place` was not synthesized again on the present RTL (see
+Known issues). From `make synth` runs alone, on the RTL that
 doc/synth.rst names for each unit, the 100G build has 2,977 macros and the 4 x 25G build 3,149.
 
 ## Known issues
@@ -249,8 +250,7 @@ Features not built or not complete:
   host queues (mended but for the ring claims at -231 ps, the module alone +16 ps), the drain walker
   (-640 ps, `desc_rsp_i` to `beyond_end`), the confirm stage (-496 ps, `fail_conn_o` into the completion
   queues) and the front (-393 ps, `cancel_conn_o` into the context RAMs); the last three are not worked
-  (doc/synth.rst). `flt_tso` was last run on the RTL before the final review change of the ACK generator
-  (232 ps); its rerun was stopped by the memory limit of a loaded machine. The 4 x 25G builds of
+  (doc/synth.rst). The 4 x 25G builds of
   `flt_rx_parse`, `flt_bufmgr` and `flt_egress` were not run again either. The `flt_toe` runs do not time
   the glue logic between units, because the unit tops are emptied there. Of the placement table restructure (doc/place.rst,
   rows PT1 to PT5) the burst counts, record indices, releases by job index and the remove ticket are built;

@@ -86,34 +86,48 @@ module flt_axi_rd #(
   end
 
   // ADDRESS ARBITRATION
-  logic    ar_in_ready;
-  logic    grant_valid;
-  client_t grant;
-  client_t last_grant_q;
+  // The client that may be taken in a cycle is picked in the cycle before,
+  // from the requests left waiting, so no client ready depends on a request
+  // valid. With nothing waiting the pick stays on the client taken last,
+  // which lets one client be taken in every cycle.
+  logic               ar_in_ready;
+  logic               take_ready;
+  logic               grant_valid;
+  logic    [N_RD-1:0] waiting;
+  client_t            grant_q;
+  client_t            grant_next;
+  client_t            last_grant;
+  client_t            last_grant_q;
 
-  always_comb begin
-    int unsigned index;
-    grant_valid = 1'b0;
-    grant = last_grant_q;
-    for (int unsigned offset = N_RD; offset >= 1; offset--) begin
-      index = int'(last_grant_q) + offset;
-      if (index >= N_RD) index -= N_RD;
-      if (rd_req_valid_i[index]) begin
-        grant_valid = 1'b1;
-        grant = client_t'(index);
-      end
-    end
-    grant_valid = grant_valid && run_q && free_any && ar_in_ready;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) last_grant_q <= '0;
-    else if (grant_valid) last_grant_q <= grant;
-  end
+  assign take_ready = run_q && free_any && ar_in_ready;
 
   always_comb begin
     rd_req_ready_o = '0;
-    if (grant_valid) rd_req_ready_o[grant] = 1'b1;
+    rd_req_ready_o[grant_q] = take_ready;
+  end
+
+  assign grant_valid = take_ready && rd_req_valid_i[grant_q];
+  assign waiting = rd_req_valid_i & ~rd_req_ready_o;
+  assign last_grant = grant_valid ? grant_q : last_grant_q;
+
+  always_comb begin
+    int unsigned index;
+    grant_next = last_grant;
+    for (int unsigned offset = N_RD; offset >= 1; offset--) begin
+      index = int'(last_grant) + offset;
+      if (index >= N_RD) index -= N_RD;
+      if (waiting[index]) grant_next = client_t'(index);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q      <= '0;
+      last_grant_q <= '0;
+    end else begin
+      grant_q      <= grant_next;
+      last_grant_q <= last_grant;
+    end
   end
 
   // AR OUTPUT
@@ -122,9 +136,9 @@ module flt_axi_rd #(
 
   always_comb begin
     ar_in.id = IdBits'(free_slot);
-    ar_in.addr = rd_req_i[grant].addr;
-    ar_in.len = rd_req_i[grant].len;
-    ar_in.ordered = RD_BEFORE_WRITES[grant];
+    ar_in.addr = rd_req_i[grant_q].addr;
+    ar_in.len = rd_req_i[grant_q].len;
+    ar_in.ordered = RD_BEFORE_WRITES[grant_q];
   end
 
   flt_skid #(
@@ -178,8 +192,8 @@ module flt_axi_rd #(
 
   always_ff @(posedge clk_i) begin
     if (grant_valid) begin
-      slot_tag_q[free_slot] <= rd_req_i[grant].tag;
-      slot_client_q[free_slot] <= grant;
+      slot_tag_q[free_slot] <= rd_req_i[grant_q].tag;
+      slot_client_q[free_slot] <= grant_q;
     end
   end
 
@@ -240,6 +254,9 @@ module flt_axi_rd #(
   idle_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !m_axi_arvalid && rd_req_ready_o == '0);
 
+  one_ready :
+  assert property (@(posedge clk_i) $onehot0(rd_req_ready_o));
+
   ar_held_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_held_o <= 2'd2 && (ar_held_o == '0 || m_axi_arvalid));
@@ -253,7 +270,7 @@ module flt_axi_rd #(
   logic [3:0] slot_len_q[Slots];
 
   always_ff @(posedge clk_i) begin
-    if (grant_valid) slot_len_q[free_slot] <= rd_req_i[grant].len;
+    if (grant_valid) slot_len_q[free_slot] <= rd_req_i[grant_q].len;
   end
 
   r_last_matches_len :

@@ -82,23 +82,37 @@ module flt_axi_wr #(
   end
 
   // ADDRESS ARBITRATION
+  // The client that may be taken in a cycle is picked in the cycle before,
+  // from the requests left waiting that can go in the next cycle, so no
+  // client ready depends on a request valid. With nothing waiting the pick
+  // stays on the client taken last, which lets one client be taken in every
+  // cycle.
   logic    [N_WR-1:0] tag_in_ready;
   logic    [N_WR-1:0] reads_clear;
+  logic    [N_WR-1:0] reads_clear_next;
   logic               order_in_ready;
   logic               aw_in_ready;
-  logic    [N_WR-1:0] eligible;
+  logic               take_ready;
+  logic    [N_WR-1:0] waiting;
   logic               grant_valid;
-  client_t            grant;
+  client_t            grant_q;
+  client_t            grant_next;
+  client_t            last_grant;
   client_t            last_grant_q;
 
+  assign take_ready = run_q && order_in_ready && aw_in_ready;
+
   always_comb begin
-    for (int unsigned c = 0; c < N_WR; c++) begin
-      eligible[c] = wr_req_valid_i[c] && tag_in_ready[c] && reads_clear[c];
-    end
+    wr_req_ready_o = '0;
+    wr_req_ready_o[grant_q] = take_ready && tag_in_ready[grant_q] && reads_clear[grant_q];
   end
 
+  assign grant_valid = wr_req_valid_i[grant_q] && wr_req_ready_o[grant_q];
+  assign waiting = wr_req_valid_i & ~wr_req_ready_o & tag_in_ready & reads_clear_next;
+  assign last_grant = grant_valid ? grant_q : last_grant_q;
+
   // READ ORDER
-  // An ordered client's request is granted only once every read that the
+  // An ordered client's request is taken only once every read that the
   // read half took before the request was offered has left on AR. The
   // count is taken from a register when the request is first offered, so
   // ARREADY reaches only flops. Reads never wait for writes.
@@ -106,8 +120,11 @@ module flt_axi_wr #(
     if (WR_AFTER_READS[c]) begin : g_ordered
       logic       armed_q;
       logic [1:0] ahead_q;
+      logic [1:0] ahead;
 
-      assign reads_clear[c] = armed_q ? ahead_q == '0 : ar_held_i == '0;
+      assign ahead = armed_q ? ahead_q : ar_held_i;
+      assign reads_clear[c] = ahead == '0;
+      assign reads_clear_next[c] = ahead == '0 || (ahead == 2'd1 && ar_taken_i);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -124,32 +141,28 @@ module flt_axi_wr #(
       end
     end else begin : g_free
       assign reads_clear[c] = 1'b1;
+      assign reads_clear_next[c] = 1'b1;
     end
   end
 
   always_comb begin
     int unsigned index;
-    grant_valid = 1'b0;
-    grant = last_grant_q;
+    grant_next = last_grant;
     for (int unsigned offset = N_WR; offset >= 1; offset--) begin
-      index = int'(last_grant_q) + offset;
+      index = int'(last_grant) + offset;
       if (index >= N_WR) index -= N_WR;
-      if (eligible[index]) begin
-        grant_valid = 1'b1;
-        grant = client_t'(index);
-      end
+      if (waiting[index]) grant_next = client_t'(index);
     end
-    grant_valid = grant_valid && run_q && order_in_ready && aw_in_ready;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) last_grant_q <= '0;
-    else if (grant_valid) last_grant_q <= grant;
-  end
-
-  always_comb begin
-    wr_req_ready_o = '0;
-    if (grant_valid) wr_req_ready_o[grant] = 1'b1;
+    if (!rst_ni) begin
+      grant_q      <= '0;
+      last_grant_q <= '0;
+    end else begin
+      grant_q      <= grant_next;
+      last_grant_q <= last_grant;
+    end
   end
 
   // AW OUTPUT
@@ -157,9 +170,9 @@ module flt_axi_wr #(
   aw_t aw_out;
 
   always_comb begin
-    aw_in.id   = IdBits'(grant);
-    aw_in.addr = wr_req_i[grant].addr;
-    aw_in.len  = wr_req_i[grant].len;
+    aw_in.id   = IdBits'(grant_q);
+    aw_in.addr = wr_req_i[grant_q].addr;
+    aw_in.len  = wr_req_i[grant_q].len;
   end
 
   flt_skid #(
@@ -195,8 +208,8 @@ module flt_axi_wr #(
   w_t           w_out;
   logic   [3:0] beat_q;
 
-  assign order_in.client = grant;
-  assign order_in.len = wr_req_i[grant].len;
+  assign order_in.client = grant_q;
+  assign order_in.len = wr_req_i[grant_q].len;
 
   flt_fifo #(
       .T    (order_t),
@@ -274,7 +287,7 @@ module flt_axi_wr #(
     ) u_tag_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (grant_valid && grant == client_t'(c)),
+        .in_valid_i (grant_valid && grant_q == client_t'(c)),
         .in_ready_o (tag_in_ready[c]),
         .in_data_i  (tag_in[c]),
         .out_valid_o(tag_valid[c]),
@@ -345,6 +358,9 @@ module flt_axi_wr #(
 
   idle_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !m_axi_awvalid && !m_axi_wvalid && wr_req_ready_o == '0);
+
+  one_ready :
+  assert property (@(posedge clk_i) $onehot0(wr_req_ready_o));
 
   initial begin
     assert (N_WR <= (1 << IdBits))

@@ -169,15 +169,35 @@ Rules for clients
   client behind it.
 * Responses and R beats must be taken in the cycle they are valid.
 
+Arbitration
+-----------
+
+Each half takes at most one request per cycle. The client that holds the
+grant for a cycle is chosen in the cycle before, round robin over the
+requests that were offered and not taken, starting after the client taken
+last. A request ready is high only for the client that holds the grant, so
+every ready comes from flops and none depends on a request valid in the same
+cycle. The ready can therefore be high while the client offers nothing.
+
+When no other request waits, the grant stays with the client taken last. A
+client that offers a request in every cycle is taken in every cycle, and
+clients that all keep requests waiting are taken one per cycle in turn. A
+request of a client that does not hold the grant is taken in its second
+cycle at the earliest. The round robin moves only when a request is taken, so
+a client whose request waits for a shared resource keeps its turn.
+
 Writes
 ------
 
-The write clients share the AW channel round robin. A request is granted when
-its client is chosen, that client has fewer than ``WR_OUTSTANDING`` bursts
-waiting for B, the W order queue (8 bursts) has room and the AW output stage
-can take it. The grant writes the address to AW, the client and length to
-the W order queue, and the tag to the client's own tag queue. At most one
-request is granted per cycle.
+The write clients share the AW channel. A request is taken when its client
+holds the grant, that client has fewer than ``WR_OUTSTANDING`` bursts
+waiting for B, the W order queue (8 bursts) has room, the AW output stage
+can take it and the order of the next section allows it. A waiting request
+competes for the grant only when its client is below ``WR_OUTSTANDING`` and
+its reads will have cleared in the next cycle, so a blocked client never
+holds the grant from the others. The request writes the address to AW, the
+client and length to the W order queue, and the tag to the client's own tag
+queue.
 
 W data follows the order queue. The client at its head is the only one whose
 beats are taken, and the manager counts them and sets ``wlast`` on beat
@@ -196,9 +216,10 @@ response at 100 Gb/s, so 32 per client is enough.
 Reads
 -----
 
-The read clients share the AR channel round robin. A request is granted when
-one of the ``max_reads`` read slots is free and the AR output stage can take
-it. The lowest free slot is taken, and its number becomes ``ARID``. The slot
+The read clients share the AR channel. A request is taken when its client
+holds the grant, one of the ``max_reads`` read slots is free and the AR
+output stage can take it. The lowest free slot is taken, and its number
+becomes ``ARID``. The slot
 holds the client, the tag and a beat counter. Up to 32 bursts are in flight
 in total, whichever clients issued them, which is 16 KiB and covers 12.5 GB/s
 for 1 us of read latency.
@@ -228,11 +249,12 @@ Reads taken in the cycle the write is offered, or later, are not waited for.
 The read half counts the ordered requests in its AR output stage, which holds
 two at most. When an ordered write request is first offered, the write half
 copies that count, less an ordered AR handshake in the same cycle, and counts
-it down on every later ordered AR handshake. The request takes part in the
-arbitration once the count is zero, so it is granted in the cycle after the
-last of those handshakes at the earliest. A request offered while no ordered
-read waits in the stage can be granted in its first cycle. Because the copy
-is made from registers, ``ARREADY`` still reaches only flops.
+it down on every later ordered AR handshake. The request competes for the
+grant of the next cycle once the count will be zero by then, so it can be
+taken in the cycle after the last of those handshakes. A request offered
+while no ordered read waits in the stage can be taken in its first cycle if
+its client holds the grant. Because the copy is made from registers,
+``ARREADY`` reaches only flops.
 
 Reads never wait for writes, so the order cannot deadlock inside the manager.
 The subordinate must not hold ``ARREADY`` low until a write completes, because
@@ -266,6 +288,9 @@ Every path through the manager is one register stage.
 
    * - from
      - to
+   * - request first offered in cycle k
+     - taken in cycle k if its client holds the grant, otherwise in cycle
+       k+1 at the earliest
    * - request taken in cycle k
      - ``AxVALID`` in cycle k+1, if the output stage was empty
    * - W beat taken in cycle k
@@ -278,7 +303,8 @@ Every path through the manager is one register stage.
      - that write request taken in cycle k+1 at the earliest
 
 The AW, W and AR outputs each go through a ``flt_skid`` stage, so the
-``AxREADY`` and ``WREADY`` inputs reach only flops. ``bready`` and ``rready``
+``AxREADY`` and ``WREADY`` inputs reach only flops. No client input reaches a
+client output in the same cycle. ``bready`` and ``rready``
 are high from the second cycle after reset.
 
 Reset
@@ -299,7 +325,8 @@ The manager asserts: stable ``AW``, ``W``, ``AR``, ``B`` and ``R`` while
 stalled, no burst that crosses 4 KiB, a W beat count equal to ``AWLEN`` + 1
 for every burst (``wlast`` exactly on the last beat), ``RLAST`` exactly on the
 beat that completes the burst, no B for an ID without an open burst, no R for
-a free slot, no EXOKAY, and no valid output or client ready while in reset.
+a free slot, no EXOKAY, no valid output or client ready while in reset, and
+at most one request ready of each half in a cycle.
 For the write order it asserts that the count of ordered reads in the AR
 stage never exceeds two and is zero whenever ``ARVALID`` is low, and that an
 ordered write never waits for more reads than the stage holds.
@@ -347,6 +374,11 @@ on the bus before that many AR handshakes have happened in earlier cycles.
        write offered and watched for 50 cycles before ``ARREADY`` returns
      - reads held in the AR stage (two on every seed), no AW or W of the
        write while they wait
+   * - back to back
+     - ready 100 percent, first 16 reads and then 8 writes from one client,
+       then 6 reads and 2 writes from every client
+     - reads and writes each taken one per cycle with no gap, from the first
+       taken to the last
    * - read limit
      - 60 reads of 16 beats per client, latency 200 to 400
      - exactly 32 reads outstanding at the peak, never more
@@ -361,9 +393,9 @@ Bytes of writes that were open at the reset are left out of the final memory
 comparison, because they may or may not have reached memory. The test runs
 with ``scripts/unit_test.sh dv/unit/axi`` on seeds 1 to 3 with three read
 clients, and on seed 4 with five (``N_RD`` = 5, as in ``flt_toe``). All four
-runs pass. In ``make test-axi`` the five-client run completes 2,331 writes
-and 3,773 reads, 241 with an error response, with at most 32 reads
-outstanding.
+runs pass. In ``make test-axi`` the five-client run completes 2,346 writes
+and 3,818 reads, 245 with an error response, with at most 32 reads
+outstanding, and takes its 30 back-to-back reads in 30 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -372,24 +404,30 @@ outstanding.
    * - result (seed 1)
      - value
    * - bursts completed
-     - 2,331 writes and 2,252 reads, 229 with an error response
+     - 2,345 writes and 2,286 reads, 221 with an error response
    * - peak reads outstanding
      - 32
    * - peak writes of one client outstanding
      - 32
+   * - back-to-back requests of one client
+     - 16 reads in 16 cycles, 8 writes in 8 cycles
+   * - back-to-back requests of three clients
+     - 18 reads in 18 cycles, 6 writes in 6 cycles
    * - bytes compared at the end
-     - 47,475
+     - 48,129
    * - write bursts checked against earlier reads
-     - 2,341, of which 272 were offered while reads taken before them still
+     - 2,355, of which 281 were offered while reads taken before them still
        waited for AR
 
-Synthesis of the unit alone (``make synth-flt_axi-100g``, default build,
-wire-load estimate) meets 533 MHz with 348 ps of setup slack in 3,255 um^2 of
-cell area. Its worst path is the read arbitration, from a client's request
-valid to its ready. A trial of the ASAP7 flow up to detailed placement, made
-before the write order was added (slow corner, parasitics estimated from
-placement, ideal clock, 20 percent of the period on every port), met 533 MHz
-with 554 ps of slack in 3,285 um^2. Routing was not run.
+Synthesis of the unit alone with the parameters of ``flt_toe``
+(``make synth-flt_axi-100g``, wire-load estimate) meets 533 MHz with 612 ps
+of setup slack and 37 ps of hold slack in 20,217 cells and 2,769 um^2. Its
+worst path runs from a read request valid to the registered grant of the read
+half, in 11 levels. A trial of the ASAP7 flow up to detailed placement was
+made before the write order was added and before the grant was registered
+(slow corner, parasitics estimated from placement, ideal clock, 20 percent of
+the period on every port). It met 533 MHz with 554 ps of slack in 3,285 um^2.
+Routing was not run, and no layout has been run on the present RTL.
 
 Not yet run on this unit: ``make pnr``, formal proofs and coverage
 measurement.

@@ -409,12 +409,22 @@ into its own module, which gives the same netlist.
      - 30
      - ``enable_i`` to ``cmd_ready_o``
      - 1
+   * - ``flt_axi``
+     - both
+     - present
+     - none
+     - 20,217
+     - 2,769
+     - 612
+     - 37
+     - ``rd_req_valid_i`` to the read grant register
+     - 11
    * - total of the present or latest row of each unit
      - 100G
      -
      - 201 fakeram, 1,039 fakeregfile
-     - 756,662
-     - 1,062,614
+     - 776,879
+     - 1,065,383
      -
      -
      -
@@ -551,14 +561,6 @@ gave 469,022 cells, 309,440 um2, 896 fakeregfile_128x64 and a setup slack of
      - 21
      - FCS ``state`` to ``out_crc_o``
      - 29
-   * - ``flt_axi``
-     - both
-     - 23,629
-     - none
-     - 382
-     - 37
-     - ``rd_req_valid_i`` to ``rd_req_ready_o``
-     - 5
    * - ``flt_ctrl_regs``
      - 100G
      - 10,021

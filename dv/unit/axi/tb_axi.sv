@@ -567,6 +567,28 @@ module tb_axi #(
     end
   end
 
+  // BACK-TO-BACK REQUESTS
+  // Requests taken in a phase and the cycles from the first to the last
+  longint read_takes = 0;
+  longint read_span = 0;
+  longint read_first = -1;
+  longint write_takes = 0;
+  longint write_span = 0;
+  longint write_first = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && (rd_req_valid & rd_req_ready) != '0) begin
+      if (read_first < 0) read_first = cycle;
+      read_takes++;
+      read_span = cycle - read_first + 1;
+    end
+    if (rst_n && (wr_req_valid & wr_req_ready) != '0) begin
+      if (write_first < 0) write_first = cycle;
+      write_takes++;
+      write_span = cycle - write_first + 1;
+    end
+  end
+
   // PHASES
   function automatic int pending();
     int total = 0;
@@ -593,6 +615,28 @@ module tb_axi #(
   task automatic add_traffic(int writes, int reads, bit long_reads);
     for (int c = 0; c < N_WR; c++) repeat (writes) write_todo[c].push_back(new_write(c));
     for (int c = 0; c < N_RD; c++) repeat (reads) read_todo[c].push_back(new_read(c, long_reads));
+  endtask
+
+  // Requests offered together must be taken one per cycle with no gap, by
+  // one client alone or shared by several. Reads and writes go in separate
+  // steps, because every write here waits for the reads taken before it.
+  task automatic back_to_back(int clients, int reads, int writes);
+    read_takes  = 0;
+    read_first  = -1;
+    write_takes = 0;
+    write_first = -1;
+    for (int c = 0; c < clients && c < N_RD; c++)
+      repeat (reads) read_todo[c].push_back(new_read(c, 1'b0));
+    drain("back to back reads");
+    for (int c = 0; c < clients && c < N_WR; c++)
+      repeat (writes) write_todo[c].push_back(new_write(c));
+    drain("back to back writes");
+    $display("back to back, %0d clients: %0d reads taken in %0d cycles, %0d writes in %0d cycles",
+             clients, read_takes, read_span, write_takes, write_span);
+    if (read_takes == 0 || read_span != read_takes)
+      fail($sformatf("%0d reads taken over %0d cycles", read_takes, read_span));
+    if (write_takes == 0 || write_span != write_takes)
+      fail($sformatf("%0d writes taken over %0d cycles", write_takes, write_span));
   endtask
 
   // Bursts in flight at the reset may or may not have reached memory, so
@@ -705,6 +749,12 @@ module tb_axi #(
     end
     ar_hold = 1'b0;
     drain("read order");
+    ready_pct = 70;
+
+    // Requests in every cycle, from one client and from all of them
+    ready_pct = 100;
+    back_to_back(1, 16, 8);
+    back_to_back(N_RD, 6, 2);
     ready_pct = 70;
 
     // Long read latency, so the read limit is reached

@@ -464,12 +464,12 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      - 100G
      - present
      - none
-     - 20,719
-     - 2,815
-     - 88
+     - 20,217
+     - 2,769
+     - 612
      - 37
-     - ``rd_req_valid_i`` to the ``rd_req_ready_o`` port
-     - 7
+     - ``rd_req_valid_i`` to the read grant register
+     - 11
    * - ``flt_ctrl_regs``
      - 100G
      - present
@@ -514,8 +514,8 @@ each unit took 20 to 60 minutes and the run did not reach every unit.
      - 100G
      -
      - 201 fakeram, 1,656 fakeregfile
-     - 1,394,778
-     - 1,318,683
+     - 1,394,276
+     - 1,318,637
      -
      -
      -

@@ -99,7 +99,7 @@ $(addprefix synth-,$(SYNTH_RUNS)): synth-%:
 # its make gets -j1 whatever the outer one has, and syn/flow_rules.mk names
 # the steps that write two of its timing constraint files.
 PNR_RUNS ?= $(SYNTH_RUNS)
-PNR_JOBS ?= 2
+PNR_JOBS ?= 1
 PNR_CORES ?= 4
 PNR_OUT ?= $(CURDIR)/build/pnr
 PNR_FLOW = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile -f $(CURDIR)/syn/flow_rules.mk DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -16,7 +16,7 @@ clock, the port delays, the corners and the RAM mapping are those of
 doc/synth.rst.
 
 Each run goes in ``$(PNR_OUT)/<unit>-<build>`` (``build/pnr`` by default),
-``PNR_JOBS`` runs at a time (two by default) with ``PNR_CORES`` threads each
+``PNR_JOBS`` runs at a time (one by default) with ``PNR_CORES`` threads each
 (four by default). ``make pnr-<unit>-<build>`` runs one of them. The list
 covers the 15 unit tops, the retransmission instance of ``flt_tso``
 (``flt_tso_retx``) and the ``flt_toe`` run, which takes the glue and the
@@ -47,8 +47,96 @@ those lines and the detailed router's log, prints one row a run, and fails
 - negative setup or hold slack at the ``WC`` or ``BC`` corner,
 - a run that left no report, or a report it cannot read in full.
 
+``make pnr`` then runs the gate-level checks below on the netlists of the
+same runs, and fails on any failure of theirs as well.
+
 The report of each run also holds the worst setup and hold path of each
 corner.
+
+Gate-level checks
+-----------------
+
+Two checks run on the netlists that ``make pnr`` synthesizes at 1/16 size.
+They read the netlist that the flow writes at the end of synthesis and then
+places, ``results/asap7/<unit>_<build>_small/base/1_2_yosys.v`` in the run
+folder under ``PNR_OUT``. This version of the flow writes no ``1_synth.v``.
+Both run outside CI and need ``FLOW_HOME`` for the ASAP7 cell models. Their
+files go under ``GATE_OUT`` (``build/gate`` by default).
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gate-x`` runs ``make gate-x-<unit>-<build>`` for every run of
+``PNR_RUNS``, ``GATE_JOBS`` at a time (two by default). Each target does the
+following (``syn/gate/x_check.py``):
+
+- It reads the port list of the unit top from the netlist and writes a
+  testbench for it into the build folder.
+- Icarus compiles the testbench, the netlist, the ASAP7 RVT cell models with
+  ``empty.v`` from the platform, and the macro models of ``syn/models``.
+- Every flop of the cell models is a UDP that starts at X, and every macro
+  word starts at X. No initial value is forced.
+- Every input is held at 0. ``rst_ni`` is low for 16 cycles with the clock
+  running, and then high for 1,000 cycles.
+- At each falling clock edge after the release, every control output must be
+  0 or 1.
+
+A control output is a one-bit output, or a wider output whose name contains
+``valid``, ``ready``, ``irq``, ``event``, ``credit``, ``done``, ``drop``,
+``error``, ``corrected``, ``uncorrectable``, ``truncate`` or ``left``. The
+wider ones are vectors of handshakes, interrupts or event pulses with one bit
+per channel. Every other output is data, such as a payload struct, a count or
+a register value, and its unknown bits after the last cycle are listed but not
+judged. The ``last`` and ``user`` bits of the AXI4 and AXI4-Stream managers
+(``m_axi_wlast``, ``m_tlast``, ``m_tuser``) are data too, because both
+protocols sample them only with ``valid`` asserted.
+
+A target fails on a missing netlist, a port list without ``clk_i`` and
+``rst_ni``, a compile or simulation error, an unknown control output, and a
+simulation log without its closing summary line.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+``make gate-top-<build>`` runs one receive run of the top-level testbench on
+the netlist of the whole design at 1/16 size: 200 frames of 64 bytes on one
+connection (``b100_rx_small1`` with ``+frames=200``, ``BUILD`` 2) in the 100G
+build, and the same on the four ports (``b4x25_rx_rate1`` with
+``+frames=200 +rate_length=64``, ``BUILD`` 3) in the 4 x 25G build. The 1/16
+configurations have receive port FIFOs of 1,024 bytes, so the receive runs
+with 1,460-byte segments drop them as oversize. It takes these steps:
+
+- ``syn/gate/assemble.py`` takes the netlist of the ``flt_toe`` run, in which
+  every unit instance is an emptied module named after its instance (such as
+  ``flt_sched$flt_toe.u_sched``). It fills each one with the netlist of a
+  unit run of its module, which the 4 x 25G build takes from the 100G run
+  when the unit has no 4 x 25G run.
+- The run chosen for an instance is the one that matches it. The port names,
+  directions and widths of the two netlists must match, and every value
+  parameter of the instance, as slang elaborates ``flt_toe``, must equal that
+  of the unit run with its ``syn/units.mk`` parameters. Type parameters are
+  compared through the port widths. The two instances of ``flt_tso`` take
+  the runs ``flt_tso`` and ``flt_tso_retx`` this way.
+- ``syn/gate/top_test.sh`` builds the testbench around the netlist with
+  Verilator and runs the test. Each unit netlist is verilated as a
+  hierarchical block of its own, and everything compiles at ``-O0``.
+
+Icarus cannot run this check, because it stops at the named assignment
+patterns of the configuration constants in ``flt_pkg``.
+
+The testbench reads a few signals inside ``u_conn`` and ``u_bufmgr`` and
+binds checkers to RTL modules. The assembled netlist therefore renames those
+two unit instances and puts stand-ins of the same names beside them
+(``syn/gate/flt_gate_probe.sv``). The stand-ins carry the unit ports that the
+testbench reads. These parts of the testbench are left out at gate level:
+
+- the bit flips in the state, island, segment and descriptor RAMs, which stop
+  the run with an error, as they do in any macro build;
+- the ownership checker and the watch monitors, whose ``bind`` targets are RTL
+  modules that the netlist does not hold.
+
+The receive run calls no bit flip, but at gate level it runs without the
+ownership checks and the watch monitors that run beside it on the RTL.
 
 Flow settings
 -------------

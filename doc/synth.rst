@@ -725,178 +725,12 @@ fails setup by 883 ps at 8,168 endpoints.
 Not run
 -------
 
-No unit has been placed or routed, so every slack above excludes wire delay.
+Every slack above excludes wire delay. The layouts are in doc/layout.rst.
 
-The present RTL of ``flt_place``, ``flt_egress``, ``flt_axi``,
-``flt_ctrl_regs`` and ``flt_ctrl_cmd`` has not been synthesized, nor the
-4 x 25G builds of ``flt_rx_parse`` and ``flt_bufmgr``. The rows above
+The present RTL of ``flt_place`` has not been synthesized, nor the 4 x 25G
+builds of ``flt_rx_parse``, ``flt_bufmgr`` and ``flt_egress``. The rows above
 name the RTL that each was run on. A full-size run of ``flt_place`` takes
 about 100 minutes on an idle machine.
 
 The ``flt_toe`` runs cannot time the paths that start or end at a unit port
 (see Top-level run), so the glue logic between units is not timed.
-
-Gate-level checks
------------------
-
-Two checks run on the netlists that ``make pnr`` synthesizes at 1/16 size.
-They read the netlist that the flow writes at the end of synthesis and then
-places, ``results/asap7/<unit>_<build>_small/base/1_2_yosys.v`` in the run
-folder under ``PNR_OUT``. This version of the flow writes no ``1_synth.v``.
-Both run outside CI and need ``FLOW_HOME`` for the ASAP7 cell models. Their
-files go under ``GATE_OUT`` (``build/gate`` by default).
-
-Reset from X
-~~~~~~~~~~~~
-
-``make gate-x`` runs ``make gate-x-<unit>-<build>`` for every run of
-``PNR_RUNS``, ``GATE_JOBS`` at a time (two by default). Each target does the
-following (``syn/gate/x_check.py``):
-
-- It reads the port list of the unit top from the netlist and writes a
-  testbench for it into the build folder.
-- Icarus compiles the testbench, the netlist, the ASAP7 RVT cell models with
-  ``empty.v`` from the platform, and the macro models of ``syn/models``.
-- Every flop of the cell models is a UDP that starts at X, and every macro
-  word starts at X. No initial value is forced.
-- Every input is held at 0. ``rst_ni`` is low for 16 cycles with the clock
-  running, and then high for 1,000 cycles.
-- At each falling clock edge after the release, every control output must be
-  0 or 1.
-
-A control output is a one-bit output, or a wider output whose name contains
-``valid``, ``ready``, ``irq``, ``event``, ``credit``, ``done``, ``drop``,
-``error``, ``corrected``, ``uncorrectable``, ``truncate`` or ``left``. The
-wider ones are vectors of handshakes, interrupts or event pulses with one bit
-per channel. Every other output is data, such as a payload struct, a count or
-a register value, and its unknown bits after the last cycle are listed but not
-judged. The ``last`` and ``user`` bits of the AXI4 and AXI4-Stream managers
-(``m_axi_wlast``, ``m_tlast``, ``m_tuser``) are data too, because both
-protocols sample them only with ``valid`` asserted.
-
-A target fails on a missing netlist, a port list without ``clk_i`` and
-``rst_ni``, a compile or simulation error, an unknown control output, and a
-simulation log without its closing summary line.
-
-Top-level test
-~~~~~~~~~~~~~~
-
-``make gate-top-<build>`` runs one receive run of the top-level testbench on
-the netlist of the whole design at 1/16 size, ``b100_rx_install`` with
-``BUILD`` 2 in the 100G build and ``b4x25_rx_install`` with ``BUILD`` 3 in
-the 4 x 25G build. It takes these steps:
-
-- ``syn/gate/assemble.py`` takes the netlist of the ``flt_toe`` run, in which
-  every unit instance is an emptied module named after its instance (such as
-  ``flt_sched$flt_toe.u_sched``). It fills each one with the netlist of the
-  unit run, which the 4 x 25G build takes from the 100G run when the unit has
-  no 4 x 25G run.
-- Before it does, it checks each instance against its unit run. The port
-  names, directions and widths of the two netlists must match, and every
-  value parameter of the instance, as slang elaborates ``flt_toe``, must equal
-  that of the unit run. Type parameters are compared through the port widths.
-- ``syn/gate/top_test.sh`` builds the testbench around the netlist with
-  Verilator and runs the test. Each unit netlist is verilated as a
-  hierarchical block of its own, and everything compiles at ``-O0``.
-
-Icarus cannot run this check, because it stops at the named assignment
-patterns of the configuration constants in ``flt_pkg``.
-
-The testbench reads a few signals inside ``u_conn`` and ``u_bufmgr`` and
-binds checkers to RTL modules. The assembled netlist therefore renames those
-two unit instances and puts stand-ins of the same names beside them
-(``syn/gate/flt_gate_probe.sv``). The stand-ins carry the unit ports that the
-testbench reads. These parts of the testbench are left out at gate level:
-
-- the bit flips in the state, island, segment and descriptor RAMs, which stop
-  the run with an error, as they do in any macro build;
-- the ownership checker and the watch monitors, whose ``bind`` targets are RTL
-  modules that the netlist does not hold.
-
-The receive run calls no bit flip, but at gate level it runs without the
-ownership checks and the watch monitors that run beside it on the RTL.
-
-Gate-level results
-~~~~~~~~~~~~~~~~~~
-
-The X check ran on the 100G netlists that ``make pnr`` had synthesized at the
-time, each from the present RTL.
-
-.. list-table:: Reset from X, 100G build at 1/16 size
-   :header-rows: 1
-   :widths: 30 16 16 38
-
-   * - target
-     - control outputs
-     - result
-     - unknown control outputs
-   * - ``make gate-x-flt_axi-100g``
-     - 10 of 29
-     - pass
-     -
-   * - ``make gate-x-flt_ctrl_cmd-100g``
-     - 15 of 29
-     - pass
-     -
-   * - ``make gate-x-flt_ctrl_regs-100g``
-     - 9 of 37
-     - pass
-     -
-   * - ``make gate-x-flt_frag-100g``
-     - 8 of 15
-     - pass
-     -
-   * - ``make gate-x-flt_lookup-100g``
-     - 9 of 10
-     - pass
-     -
-   * - ``make gate-x-flt_sched-100g``
-     - 4 of 9
-     - pass
-     -
-   * - ``make gate-x-flt_ooo-100g``
-     - 12 of 17
-     - fail
-     - ``holds_o`` from the first cycle after reset
-
-``holds_o`` of ``flt_ooo`` is the OR of the island valid bits of the update
-stage's record, which is a data register loaded from the island RAM. It stays
-unknown until an event passes the update stage. ``flt_conn`` reads it only
-together with an event, so the RTL makes no wrong decision, but the port is a
-one-bit flag that nothing qualifies at the port.
-
-Each netlist above takes 6 to 25 seconds to compile and run.
-
-``make gate-top-100g`` did not get past its first step. No ``flt_toe`` run had
-a netlist yet, and four instances could not pass the check against their unit
-runs in any case, because ``flt_toe`` sets parameters that the unit runs leave
-at their defaults:
-
-- ``u_axi`` has ``N_WR`` 3, ``N_RD`` 5 and its own ``WR_AFTER_READS`` and
-  ``RD_BEFORE_WRITES``, so even its ports differ from the ``flt_axi`` run.
-- ``u_sched`` has ``SACK_SKIP`` set, which the ``flt_sched`` run has clear.
-- ``u_tso.g_path[1].u_tso``, the retransmission path, has ``BUF_BEATS`` 512,
-  while the ``flt_tso`` run has 1,024 as the new-data path does. No run lays
-  out the retransmission path.
-
-The testbench side was checked alone. With stand-ins in place of the netlist,
-Verilator elaborates the top-level testbench at ``BUILD`` 2 without an error,
-so every hierarchical reference of the testbench resolves. A hierarchical
-build of one unit netlist (``flt_axi``, 24,000 cells) took 1 GB and about a
-minute of Verilator time, and its C++ took 58 CPU seconds at ``-O0`` and 25
-minutes of wall time at the default ``-Os`` on a loaded machine. From that, the
-whole design at 1/16 size needs one to two hours of CPU time to build.
-
-The chosen run does not pass at 1/16 size even on the RTL. Built with
-``-GBUILD=2`` through ``scripts/unit_test.sh``, ``b100_rx_install`` stops
-after 200,000 cycles with no completion or ACK for 150,000 cycles. The 1/16
-configurations have a receive port FIFO of 1,024 bytes, so the run's
-1,460-byte segments are dropped as oversize (``RX_DROP_OVERSIZE`` 47 of 100
-frames). A gate-level run needs a receive run whose frames fit that FIFO.
-
-Not run:
-
-- the X check of every other 100G run and of every 4 x 25G run, which had no
-  netlist yet;
-- the X check of the ``flt_toe`` netlist, whose emptied units drive constants;
-- ``make gate-top-100g`` and ``make gate-top-4x25g`` past the netlist check.

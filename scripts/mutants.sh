@@ -188,6 +188,8 @@ PY
     echo "MUTANT $id ERROR: wall-clock timeout is no kill"
   elif grep -q '^FAIL' <<< "$output"; then
     echo "MUTANT $id KILLED by $test"
+    # A killed mutant's copy and builds take up to 1.5 GB each; only the others are kept to be read
+    rm -rf "$work"
   elif grep -q "^$id	" "$waivers" 2>/dev/null; then
     echo "MUTANT $id WAIVED: $(grep "^$id	" "$waivers" | cut -f2)"
   else

@@ -166,14 +166,15 @@ Results
 Every figure below was measured by ``make pnr-<unit>-<build>`` and read by
 ``syn/pnr_summary.py``. Cells are the placed standard cells without fill
 cells, so they include the timing-repair buffers. Slack is in picoseconds
-after extraction.
+after extraction. The runs were made two to five at a time, with at most two
+detailed routes at once, on a machine that was loaded with synthesis and
+test runs besides.
 
-.. list-table:: Layouts at 1/16 size
+.. list-table:: Layouts at 1/16 size that finished
    :header-rows: 1
-   :widths: 18 8 10 8 8 10 10 10 10
+   :widths: 18 10 8 10 10 10 10 10
 
    * - run
-     - RTL
      - cells
      - routed
      - router violations
@@ -181,8 +182,23 @@ after extraction.
      - hold WC
      - setup BC
      - hold BC
+   * - ``flt_axi-100g``
+     - 30,512
+     - yes
+     - 0
+     - 304
+     - 77
+     - 876
+     - 34
+   * - ``flt_egress-100g``
+     - 29,865
+     - yes
+     - 0
+     - 60
+     - 94
+     - 474
+     - 41
    * - ``flt_ctrl_cmd-100g``
-     - present
      - 20,098
      - yes
      - 0
@@ -190,9 +206,69 @@ after extraction.
      - 60
      - 491
      - 24
+   * - ``flt_ctrl_regs-100g``
+     - 16,554
+     - yes
+     - 0
+     - 156
+     - 61
+     - 478
+     - 18
 
-``flt_ctrl_cmd`` takes 11,511 cells from synthesis. The repair after the
-clock tree added 5,374 hold buffers, nearly all on inputs that reach a flop
-directly, and 8,752 repair buffers remain in the final design. Its detailed
-route took 110 minutes and 5 GB on two threads, on a machine loaded with
-other work.
+All four meet every check of ``make pnr`` on the present RTL. ``flt_ctrl_cmd``
+takes 11,511 cells from synthesis, and the repair after the clock tree added
+5,374 hold buffers, nearly all on inputs that reach a flop directly.
+``flt_ctrl_regs`` takes 11,206 cells and got 1,045 hold buffers. Each
+detailed route took about 110 minutes and 5.4 GB on two threads. A layout of
+``flt_ctrl_regs`` before its read decode moved into the setup phase missed
+setup by 1 ps after placement, on ``paddr_i`` to ``prdata_o``.
+The detailed route of ``flt_egress`` took 1 hour 40 minutes and 8.6 GB on
+two threads. Global routing used 13% to 25% of the routing resources in
+these runs, so none of them is short of tracks.
+
+Runs not finished
+-----------------
+
+``make pnr`` fails today, because most runs have not been laid out. The
+table gives how far each run got. Cells are those of synthesis at 1/16 size
+where that ran.
+
+.. list-table:: Layout runs that did not finish
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - run
+     - cells
+     - state
+   * - ``flt_sched-100g``
+     - 44,040
+     - detailed route stopped at 60% of its first pass, with 4,209
+       violations and 11.8 GB after 61 minutes, to keep the machine's
+       memory for other runs; after global routing setup was 5 ps at ``WC``
+       and hold met
+   * - ``flt_ooo-100g``
+     - 34,377
+     - started on the present RTL, not finished when this note was written
+   * - ``flt_lookup-100g``, ``flt_frag-100g``, ``flt_rx_parse-100g``
+     - 62,244, 91,078, 96,926
+     - synthesized only
+   * - ``flt_conn``, ``flt_rtx``, ``flt_bufmgr``, ``flt_ackgen``,
+       ``flt_tso``, ``flt_tso_retx``, ``flt_place`` and ``flt_toe``, 100G
+     - not run
+     - not started; their full-size runs hold 114,000 to 469,000 cells,
+       and the 1/16 sizes shrink their tables but little of their logic
+   * - every 4 x 25G run
+     - not run
+     - not started
+
+Two layouts ran before the instance parameters of ``syn/units.mk`` and were
+stopped by the memory limit in detailed route: ``flt_axi-100g`` with the
+unit's default clients, and a ``flt_ctrl_regs-100g`` before its read decode
+change. Their figures are not in the tables.
+
+The detailed router is the limit on this machine. It took 5.4 GB for units
+of 11,000 cells and 11.8 GB at 60% of the first pass for 44,000, so a unit
+of 100,000 cells or more is not expected to route in 24 GB unit by unit.
+``PNR_JOBS`` is one by default for that reason. The units above 40,000 cells
+at 1/16 size would need a further split into blocks laid out on their own,
+which the flow supports and the project does not set up.

@@ -252,8 +252,12 @@ where that ran.
    * - ``flt_lookup-100g``, ``flt_frag-100g``, ``flt_rx_parse-100g``
      - 62,244, 91,078, 96,926
      - synthesized only
-   * - ``flt_conn``, ``flt_rtx``, ``flt_bufmgr``, ``flt_ackgen``,
-       ``flt_tso``, ``flt_tso_retx``, ``flt_place`` and ``flt_toe``, 100G
+   * - ``flt_rtx-100g``, ``flt_ackgen-100g``, ``flt_tso-100g``,
+       ``flt_tso_retx-100g``
+     - 114,611, 136,362, 186,343, 189,034
+     - synthesized only; each is past what the detailed router can take in
+       24 GB
+   * - ``flt_conn``, ``flt_bufmgr``, ``flt_place`` and ``flt_toe``, 100G
      - not run
      - not started; their full-size runs hold 114,000 to 469,000 cells,
        and the 1/16 sizes shrink their tables but little of their logic

@@ -198,6 +198,22 @@ test runs besides.
      - 94
      - 474
      - 41
+   * - ``flt_ooo-100g``
+     - 41,349
+     - yes
+     - 0
+     - 10
+     - 53
+     - 414
+     - 18
+   * - ``flt_sched-100g``
+     - 49,979
+     - yes
+     - 0
+     - -9
+     - 80
+     - 714
+     - 36
    * - ``flt_ctrl_cmd-100g``
      - 20,098
      - yes
@@ -215,7 +231,13 @@ test runs besides.
      - 478
      - 18
 
-All four meet every check of ``make pnr`` on the present RTL. ``flt_ctrl_cmd``
+All but ``flt_sched`` meet every check of ``make pnr`` on the present RTL.
+``flt_sched`` misses setup at ``WC`` by 8.8 ps, from ``quantum_i`` through
+the quantum compare into ``req_o``. The repair after the clock tree put 32
+hold buffers on that input, because the input minimum delay of 25 ps meets
+flops whose clock arrives about 270 ps later. Global routing had left the
+same unit at -8.4 ps on ``sack_answer_i``, also behind a chain of hold
+buffers. ``flt_ctrl_cmd``
 takes 11,511 cells from synthesis, and the repair after the clock tree added
 5,374 hold buffers, nearly all on inputs that reach a flop directly.
 ``flt_ctrl_regs`` takes 11,206 cells and got 1,045 hold buffers. Each
@@ -223,7 +245,8 @@ detailed route took about 110 minutes and 5.4 GB on two threads. A layout of
 ``flt_ctrl_regs`` before its read decode moved into the setup phase missed
 setup by 1 ps after placement, on ``paddr_i`` to ``prdata_o``.
 The detailed route of ``flt_egress`` took 1 hour 40 minutes and 8.6 GB on
-two threads. Global routing used 13% to 25% of the routing resources in
+two threads, that of ``flt_ooo`` 2 hours 11 minutes and 14.5 GB on two
+threads, and that of ``flt_sched`` 65 minutes and 15.1 GB on four threads. Global routing used 13% to 25% of the routing resources in
 these runs, so none of them is short of tracks.
 
 Runs not finished
@@ -240,15 +263,6 @@ where that ran.
    * - run
      - cells
      - state
-   * - ``flt_sched-100g``
-     - 44,040
-     - detailed route stopped at 60% of its first pass, with 4,209
-       violations and 11.8 GB after 61 minutes, to keep the machine's
-       memory for other runs; after global routing setup was 5 ps at ``WC``
-       and hold met
-   * - ``flt_ooo-100g``
-     - 34,377
-     - started on the present RTL, not finished when this note was written
    * - ``flt_lookup-100g``, ``flt_frag-100g``, ``flt_rx_parse-100g``
      - 62,244, 91,078, 96,926
      - synthesized only
@@ -270,9 +284,11 @@ stopped by the memory limit in detailed route: ``flt_axi-100g`` with the
 unit's default clients, and a ``flt_ctrl_regs-100g`` before its read decode
 change. Their figures are not in the tables.
 
-The detailed router is the limit on this machine. It took 5.4 GB for units
-of 11,000 cells and 11.8 GB at 60% of the first pass for 44,000, so a unit
-of 100,000 cells or more is not expected to route in 24 GB unit by unit.
-``PNR_JOBS`` is one by default for that reason. The units above 40,000 cells
-at 1/16 size would need a further split into blocks laid out on their own,
-which the flow supports and the project does not set up.
+The detailed router is the limit on this machine. It took 5.4 GB for
+``flt_ctrl_cmd`` (20,098 placed cells) and 15.1 GB for ``flt_sched``
+(49,979), about 300 KB a placed cell, so a unit of much more than 60,000
+synthesized cells is not expected to route in 24 GB unit by unit.
+``PNR_JOBS`` is one by default for that reason. Those units would need a
+further split into blocks laid out on their own, which the flow supports and
+the project does not set up. ``flt_lookup-100g`` (62,244 cells) is at that
+limit and was not tried.

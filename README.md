@@ -243,11 +243,13 @@ Features not built or not complete:
 - `make formal` covers the FIFOs only, and the eqy proof of M06 runs in the mutant stage. `make coverage`
   instruments `rtl/` only (`dv/coverage.vlt`).
 - `make pnr` fails, because most runs have not been laid out (doc/layout.rst lists every run and how far
-  it got). Four 100G runs at 1/16 size meet every check of `make pnr-<unit>-100g` on the present RTL:
-  `flt_axi`, `flt_egress`, `flt_ctrl_cmd` and `flt_ctrl_regs`. The detailed router takes about 280 KB per
-  cell here, so a unit of more than about 80,000 cells at 1/16 size, such as `flt_frag` (91,078) or
-  `flt_rx_parse` (96,926), would need a split into blocks laid out on their own, which the project does not
-  set up. No 4 x 25G run has been laid out, and `make gate-top` has not been run.
+  it got). Five 100G runs at 1/16 size meet every check of `make pnr-<unit>-100g` on the present RTL:
+  `flt_axi`, `flt_egress`, `flt_ooo`, `flt_ctrl_cmd` and `flt_ctrl_regs`. `flt_sched-100g` routes clean but
+  misses setup by 8.8 ps at the slow corner, on `quantum_i` to `req_o` behind 32 hold-repair buffers. The
+  detailed router takes about 300 KB per placed cell here, so the units of more than about 60,000 cells at
+  1/16 size (`flt_lookup`, `flt_frag`, `flt_rx_parse`, `flt_rtx`, `flt_ackgen`, both `flt_tso` runs, and
+  by their full-size counts `flt_conn`, `flt_bufmgr`, `flt_place` and `flt_toe`) would need a split into blocks laid out on their own,
+  which the project does not set up. No 4 x 25G run has been laid out, and `make gate-top` has not been run.
 - `make synth` fails on `flt_place`. The last full-size runs missed 533 MHz by 790 ps in the 4 x 25G build
   (from the copy engine's burst address) and 689 ps in the 100G build (issuer to issue queue), both on RTL
   before the issuer, copy-engine and host-queue changes, which have not been through a full-size run (about
